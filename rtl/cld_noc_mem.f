@@ -1,0 +1,14 @@
+rtl/common/cld_pkg.sv
+rtl/common/cld_sync.sv
+rtl/common/cld_rst_sync.sv
+rtl/common/cld_fifo.sv
+rtl/common/cld_async_fifo.sv
+rtl/common/cld_ram_1p.sv
+rtl/common/cld_clock_gate.sv
+rtl/common/cld_arb_prio_age.sv
+-f rtl/router.f
+rtl/ni/cld_ni_axi_init.sv
+rtl/ni/cld_ni_axi_targ.sv
+rtl/ni/cld_region_wrap.sv
+rtl/cfg/cld_cfg.sv
+rtl/top/cld_noc_mem.sv

@@ -1,0 +1,29 @@
+// Reset synchronizer
+
+module cld_rst_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  // Release after STAGES clock edges
+  cld_sync #(
+      .WIDTH(1),
+      .STAGES(STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_release_sync (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .d_i(1'b1),
+      .q_o(rst_no)
+  );
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  else $error("cld_rst_sync: output released while input in reset");
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/router/cld_router.sv
+rtl/router/cld_mesh.sv

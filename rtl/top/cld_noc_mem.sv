@@ -1,0 +1,186 @@
+// Caldera-NoC memory build
+
+module cld_noc_mem
+  import cld_pkg::*;
+#(
+    parameter cld_cfg_t CFG = CldDefaultCfg,
+    parameter type tile_req_t = cld_tile_req_t,
+    parameter type tile_rsp_t = cld_tile_rsp_t,
+    parameter type region_req_t = cld_region_req_t,
+    parameter type region_rsp_t = cld_region_rsp_t,
+    parameter type apb_req_t = cld_apb_req_t,
+    parameter type apb_rsp_t = cld_apb_rsp_t,
+    parameter type flit_t = cld_flit_t,
+    parameter type credit_t = cld_credit_t,
+    localparam int unsigned NumTiles = num_tiles(CFG),
+    localparam int unsigned NumAxiPorts = num_axi_ports_total(CFG)
+) (
+    input logic clk_noc,
+    input logic rst_noc_n,
+    input logic clk_tile,
+    input logic [NumTiles-1:0] rst_tile_n,
+
+    // Tile AXI4 slaves, in tile order (live nodes by id)
+    input tile_req_t [NumTiles-1:0] tile_req_i,
+    output tile_rsp_t [NumTiles-1:0] tile_rsp_o,
+
+    // Region AXI4 masters, region 0 ports first
+    output region_req_t [NumAxiPorts-1:0] region_req_o,
+    input region_rsp_t [NumAxiPorts-1:0] region_rsp_i,
+
+    // Configuration
+    input apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output logic irq_o
+);
+
+  localparam int unsigned Nodes = num_nodes(CFG);
+  localparam int unsigned NumAps = num_aps_total(CFG);
+
+  // Network reset release
+  logic rst_noc_sync_n;
+
+  cld_rst_sync u_rst_sync (
+      .clk_i (clk_noc),
+      .rst_ni(rst_noc_n),
+      .rst_no(rst_noc_sync_n)
+  );
+
+  // Mesh
+  flit_t [Nodes-1:0] local_in_flit;
+  credit_t [Nodes-1:0] local_in_credit;
+  flit_t [Nodes-1:0] local_out_flit;
+  credit_t [Nodes-1:0] local_out_credit;
+  flit_t [NumAps-1:0] ap_in_flit;
+  credit_t [NumAps-1:0] ap_in_credit;
+  flit_t [NumAps-1:0] ap_out_flit;
+  credit_t [NumAps-1:0] ap_out_credit;
+  cld_cfgbus_req_t cfg_req;
+  cld_cfgbus_rsp_t [Nodes-1:0] router_cfg_rsp;
+  cld_cfgbus_rsp_t [Nodes-1:0] ni_cfg_rsp;
+  cld_cfgbus_rsp_t [Nodes-1:0] node_cfg_rsp;
+  logic [Nodes-1:0][MaxNodes-1:0] dest_valid;
+  logic [Nodes-1:0] router_idle;
+  logic [Nodes-1:0] ni_idle;
+  logic [NumAps-1:0] targ_idle;
+  logic [Nodes-1:0] node_idle;
+  cld_route_err_t [Nodes-1:0] route_err;
+  cld_unroute_t [Nodes-1:0] unroute;
+  logic [Nodes-1:0] ni_irq;
+
+  cld_mesh #(
+      .CFG(CFG),
+      .flit_t(flit_t),
+      .credit_t(credit_t)
+  ) u_mesh (
+      .clk_i(clk_noc),
+      .rst_ni(rst_noc_sync_n),
+      .local_in_flit_i(local_in_flit),
+      .local_in_credit_o(local_in_credit),
+      .local_out_flit_o(local_out_flit),
+      .local_out_credit_i(local_out_credit),
+      .ap_in_flit_i(ap_in_flit),
+      .ap_in_credit_o(ap_in_credit),
+      .ap_out_flit_o(ap_out_flit),
+      .ap_out_credit_i(ap_out_credit),
+      .cfg_req_i(cfg_req),
+      .cfg_rsp_o(router_cfg_rsp),
+      .dest_valid_o(dest_valid),
+      .idle_o(router_idle),
+      .route_err_o(route_err)
+  );
+
+  // Initiator interfaces, one per tile
+  for (genvar node = 0; node < Nodes; node++) begin : g_node
+    if (node_live(CFG, node)) begin : g_tile
+      localparam int unsigned Tile = node_tile(CFG, node);
+
+      cld_ni_axi_init #(
+          .CFG(CFG),
+          .tile_req_t(tile_req_t),
+          .tile_rsp_t(tile_rsp_t),
+          .flit_t(flit_t),
+          .credit_t(credit_t)
+      ) u_ni (
+          .clk_tile_i(clk_tile),
+          .rst_tile_ni(rst_tile_n[Tile]),
+          .axi_req_i(tile_req_i[Tile]),
+          .axi_rsp_o(tile_rsp_o[Tile]),
+          .clk_noc_i(clk_noc),
+          .rst_noc_ni(rst_noc_sync_n),
+          .node_id_i(cld_node_t'(node)),
+          .inj_flit_o(local_in_flit[node]),
+          .inj_credit_i(local_in_credit[node]),
+          .ej_flit_i(local_out_flit[node]),
+          .ej_credit_o(local_out_credit[node]),
+          .dest_valid_i(dest_valid[node]),
+          .cfg_req_i(cfg_req),
+          .cfg_rsp_o(ni_cfg_rsp[node]),
+          .idle_o(ni_idle[node]),
+          .unroute_o(unroute[node]),
+          .irq_o(ni_irq[node])
+      );
+    end else begin : g_hole
+      assign local_in_flit[node] = '0;
+      assign local_out_credit[node] = '0;
+      assign ni_cfg_rsp[node] = '0;
+      assign ni_idle[node] = 1'b1;
+      assign unroute[node] = '0;
+      assign ni_irq[node] = 1'b0;
+    end
+
+    // Combine node responses and idle terms
+    localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
+
+    assign node_cfg_rsp[node] = router_cfg_rsp[node] | ni_cfg_rsp[node];
+    assign node_idle[node] = router_idle[node] & ni_idle[node]
+        & (&(targ_idle | ~ApMask[NumAps-1:0]));
+  end
+
+  // Region wrappers
+  for (genvar region = 0; region < CFG.num_regions; region++) begin : g_region
+    localparam int unsigned ApBase = ap_base(CFG, region);
+    localparam int unsigned ApCount = num_aps(CFG, region);
+    localparam int unsigned PortBase = axi_port_base(CFG, region);
+    localparam int unsigned PortCount = CFG.regions[region].num_ports;
+
+    cld_region_wrap #(
+        .CFG(CFG),
+        .REGION(region),
+        .axi_req_t(region_req_t),
+        .axi_rsp_t(region_rsp_t),
+        .flit_t(flit_t),
+        .credit_t(credit_t)
+    ) u_wrap (
+        .clk_i(clk_noc),
+        .rst_ni(rst_noc_sync_n),
+        .ap_flit_i(ap_out_flit[ApBase+:ApCount]),
+        .ap_credit_o(ap_out_credit[ApBase+:ApCount]),
+        .ap_flit_o(ap_in_flit[ApBase+:ApCount]),
+        .ap_credit_i(ap_in_credit[ApBase+:ApCount]),
+        .axi_req_o(region_req_o[PortBase+:PortCount]),
+        .axi_rsp_i(region_rsp_i[PortBase+:PortCount]),
+        .idle_o(targ_idle[ApBase+:ApCount])
+    );
+  end
+
+  // Configuration block
+  cld_cfg #(
+      .CFG(CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_cfg (
+      .clk_i(clk_noc),
+      .rst_ni(rst_noc_sync_n),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .cfg_req_o(cfg_req),
+      .cfg_rsp_i(node_cfg_rsp),
+      .node_idle_i(node_idle),
+      .route_err_i(route_err),
+      .unroute_i(unroute),
+      .node_irq_i(ni_irq),
+      .irq_o(irq_o)
+  );
+
+endmodule
