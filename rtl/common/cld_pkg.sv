@@ -337,6 +337,27 @@ package cld_pkg;
     logic r_valid;
   } cld_region_rsp_t;
 
+  // Initiator clock crossing: packed write word from the tile side
+  localparam int unsigned WordOffsetWidth = $clog2(WordBytes);
+
+  typedef struct packed {
+    logic [AddrWidth-1:WordOffsetWidth] word_addr;
+    logic [WordBytes*8-1:0] data;
+    logic [WordBytes-1:0] strb;
+    logic chunk_last;
+    logic burst_last;
+  } cld_wpack_t;
+
+  // Initiator clock crossing: one or two read beats of one 32-byte word
+  typedef struct packed {
+    logic [TileIdWidth-1:0] id;
+    logic [WordBytes*8-1:0] data;
+    logic second;
+    logic [1:0] half;
+    logic [1:0][1:0] resp;
+    logic [1:0] last;
+  } cld_rpack_t;
+
   // AXI burst types
   localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstIncr = 2'b01;

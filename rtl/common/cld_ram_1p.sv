@@ -53,7 +53,7 @@ module cld_ram_1p #(
   assert property (@(posedge clk_i) !$isunknown(req_i))
   else $error("cld_ram_1p: unknown request");
 
-  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}) && (addr_i < WORDS))
+  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}) && (32'(addr_i) < WORDS))
   else $error("cld_ram_1p: bad address");
 `endif
 

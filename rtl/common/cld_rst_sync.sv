@@ -4,7 +4,10 @@ module cld_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
     input  logic clk_i,
+    // Assertions sample the reset in disable iff, which is not a second reset use.
+    // verilator lint_off SYNCASYNCNET
     input  logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
     output logic rst_no
 );
 

@@ -11,7 +11,10 @@ module cld_sync #(
     output logic [WIDTH-1:0] q_o
 );
 
+  // As a reset synchronizer the last stage is also sampled by assertions.
+  // verilator lint_off SYNCASYNCNET
   logic [WIDTH-1:0] stage_q[STAGES];
+  // verilator lint_on SYNCASYNCNET
 
   // Check parameters
   if (STAGES < 2) begin : gen_stages_check
