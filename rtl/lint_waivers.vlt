@@ -1,0 +1,7 @@
+`verilator_config
+
+// The shared package defines constants for every unit and build, so each build uses only part of it
+lint_off -rule UNUSEDPARAM -file "*cld_pkg.sv"
+
+// Topology functions take the whole configuration struct and read only the fields they need
+lint_off -rule UNUSEDSIGNAL -file "*cld_pkg.sv"
