@@ -8,7 +8,7 @@ FILELIST ?= rtl/$(TOP).f
 TESTBENCHES ?= $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
-.PHONY: all lint test elab measure model synth clean
+.PHONY: all lint test elab measure mutants model synth clean
 
 all: lint test elab
 
@@ -33,6 +33,25 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "[elab] yosys read_slang $(FILELIST)"
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl -- $(FILELIST) $(TOP)
+
+# Synthesize one block with the OpenROAD flow on ASAP7 and time it at the slow corner
+SYNTH_DESIGN ?= cld_router
+SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  CLD_ROOT=$(CURDIR) DESIGN_NAME=$(SYNTH_DESIGN) WORK_HOME=$(SYNTH_WORK)
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)
+	$(ORFS) synth
+	CLD_ROOT=$(CURDIR) CLD_TOP=$(SYNTH_DESIGN) \
+	  CLD_NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_DESIGN)/base/1_2_yosys.v \
+	  CLD_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  sta -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_wc.rpt
+	@grep -E "^(wns|tns)" $(SYNTH_WORK)/timing_wc.rpt
+
+# Run the mutant table rows of the units enabled in CI
+mutants:
+	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

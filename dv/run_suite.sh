@@ -31,10 +31,13 @@ run_test() {
   local tb=$1 expect=$2 name=$3
   shift 3
   local log="$build_root/$tb/$name.log"
-  local status=fail
-  if timeout "$test_timeout" "$build_root/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+1 \
-      "$@" >"$log" 2>&1 && tail -n 5 "$log" | grep -qw "PASS" && ! grep -q "%Error" "$log"; then
+  local status=fail rc=0
+  timeout "$test_timeout" "$build_root/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+1 \
+    "$@" >"$log" 2>&1 || rc=$?
+  if [ "$rc" -eq 0 ] && tail -n 5 "$log" | grep -qw "PASS" && ! grep -q "%Error" "$log"; then
     status=pass
+  elif [ "$rc" -eq 124 ]; then
+    echo "[TIMEOUT] $tb/$name after ${test_timeout}s of wall-clock time"
   fi
   case "$expect:$status" in
     pass:pass) passed=$((passed + 1)); echo "[pass] $tb/$name" ;;
@@ -60,6 +63,7 @@ for tb in "$@"; do
       xfail) read -r name args <<<"$rest"; expect=xfail ;;
       *) name=$first; args=$rest; expect=pass ;;
     esac
+    [ -z "${TEST_ONLY:-}" ] || [ "$name" = "$TEST_ONLY" ] || continue
     # shellcheck disable=SC2086
     run_test "$tb" "$expect" "$name" $args
   done <"$list"
