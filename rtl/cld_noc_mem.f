@@ -8,6 +8,9 @@ rtl/common/cld_clock_gate.sv
 rtl/common/cld_arb_prio_age.sv
 -f rtl/router.f
 rtl/ni/cld_ni_axi_init.sv
+rtl/ni/cld_targ_find_first.sv
+rtl/ni/cld_targ_inject.sv
+rtl/ni/cld_axi_mux.sv
 rtl/ni/cld_ni_axi_targ.sv
 rtl/ni/cld_region_wrap.sv
 rtl/cfg/cld_cfg.sv
