@@ -7,6 +7,10 @@ rtl/common/cld_ram_1p.sv
 rtl/common/cld_clock_gate.sv
 rtl/common/cld_arb_prio_age.sv
 -f rtl/router.f
+rtl/ni/cld_ni_tile_wpack.sv
+rtl/ni/cld_ni_tile_unpack.sv
+rtl/ni/cld_ni_tile_record.sv
+rtl/ni/cld_ni_init_tile.sv
 rtl/ni/cld_ni_axi_init.sv
 rtl/ni/cld_targ_find_first.sv
 rtl/ni/cld_targ_inject.sv
