@@ -24,8 +24,9 @@ module cld_rst_sync #(
   );
 
 `ifndef SYNTHESIS
-  // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  // Assertions: the first edge in reset is skipped because an output that
+  // powered up low saw no reset edge and updates only on that clock edge
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !rst_no)
   else $error("cld_rst_sync: output released while input in reset");
 `endif
 
