@@ -7,6 +7,18 @@ rtl/common/cld_ram_1p.sv
 rtl/common/cld_clock_gate.sv
 rtl/common/cld_arb_prio_age.sv
 -f rtl/router.f
+rtl/ni/cld_ni_net_pkg.sv
+rtl/ni/cld_ni_net_regs.sv
+rtl/ni/cld_ni_net_decode.sv
+rtl/ni/cld_ni_net_read_split.sv
+rtl/ni/cld_ni_net_write_collect.sv
+rtl/ni/cld_ni_net_bucket.sv
+rtl/ni/cld_ni_net_inject.sv
+rtl/ni/cld_ni_net_eject.sv
+rtl/ni/cld_ni_rob_pick.sv
+rtl/ni/cld_ni_rob_read.sv
+rtl/ni/cld_ni_rob.sv
+rtl/ni/cld_ni_init_net.sv
 rtl/ni/cld_ni_tile_wpack.sv
 rtl/ni/cld_ni_tile_unpack.sv
 rtl/ni/cld_ni_tile_record.sv

@@ -1,0 +1,342 @@
+// Reorder buffer read engine
+
+module cld_ni_rob_read
+  import cld_pkg::*;
+  import cld_ni_net_pkg::*;
+#(
+    parameter int unsigned SLOTS = 64,
+    parameter type rpack_t = cld_rpack_t,
+    localparam int unsigned SlotWidth = $clog2(SLOTS),
+    localparam int unsigned Ids = 2 ** TileIdWidth,
+    localparam int unsigned LatencyWidth = 16,
+    localparam int unsigned AgeWidth = 2,
+    localparam int unsigned DataWidth = WordBytes * 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic [LatencyWidth-1:0] timer_i,
+    input logic timer_wrap_i,
+
+    // Heads of the per-ID slot lists
+    input logic [Ids-1:0] head_valid_i,
+    input logic [Ids-1:0][SlotWidth-1:0] head_slot_i,
+    output logic load_o,
+    output logic [TileIdWidth-1:0] load_id_o,
+
+    // Slot contents
+    input cld_rob_slot_meta_t [SLOTS-1:0] meta_i,
+    input logic [SLOTS-1:0] complete_i,
+    input logic [SLOTS-1:0][WordsPerBlock-1:0][1:0] rresp_i,
+    input logic [SLOTS-1:0][LatencyWidth-1:0] stamp_i,
+    input logic [SLOTS-1:0][AgeWidth-1:0] age_i,
+
+    // Response words from ejection
+    input logic word_valid_i,
+    input logic [SlotWidth-1:0] word_slot_i,
+    input logic [WordIndexWidth-1:0] word_index_i,
+    input logic [DataWidth-1:0] word_data_i,
+
+    // Slot done
+    output logic free_o,
+    output logic [SlotWidth-1:0] free_slot_o,
+    output logic free_last_o,
+    output logic [TileIdWidth-1:0] free_id_o,
+
+    // Tile read data
+    output logic r_valid_o,
+    input logic r_ready_i,
+    output rpack_t r_o,
+    output logic busy_o,
+    output logic lat_valid_o,
+    output logic [LatencyWidth-1:0] lat_o
+);
+
+  localparam int unsigned OffsetWidth = BlockOffsetWidth;
+  localparam int unsigned BeatsWidth = ChunkBeatsWidth;
+  localparam int unsigned OutDepth = 3;
+
+  typedef logic [TileIdWidth-1:0] id_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [LatencyWidth-1:0] stamp_t;
+  typedef logic [AgeWidth-1:0] age_t;
+  typedef logic [WordIndexWidth-1:0] word_t;
+  typedef logic [WordsPerBlock-1:0][1:0] rresp_t;
+
+  function automatic age_t age_step(age_t age, logic wrap);
+    return (wrap && age != 2'd2) ? age + 1'b1 : age;
+  endfunction
+
+  function automatic stamp_t latency_of(stamp_t start, age_t age, stamp_t now);
+    if (age >= 2'd2 || (age == 2'd1 && now >= start)) return '1;
+    return now - start;
+  endfunction
+
+  logic [Ids-1:0] rd_candidate;
+  logic [Ids-1:0] rd_grant;
+  id_t load_id;
+  slot_t load_slot;
+  logic load_allowed;
+  logic load;
+  logic lock_valid_q;
+  id_t lock_id_q;
+  logic cur_valid_q;
+  slot_t cur_slot_q;
+  id_t cur_id_q;
+  logic [OffsetWidth-1:0] cur_addr_q;
+  logic [2:0] cur_size_q;
+  logic [BeatsWidth-1:0] cur_left_q;
+  logic cur_last_q;
+  logic cur_local_q;
+  rresp_t cur_rresp_q;
+  stamp_t burst_stamp_q;
+  age_t burst_age_q;
+  logic [OffsetWidth:0] size_bytes;
+  logic [OffsetWidth:0] beat_aligned;
+  logic [OffsetWidth:0] pair_addr;
+  // The carry of the address after a pair marks the end of the block and is not needed.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [OffsetWidth:0] after_pair_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic pair;
+  logic [BeatsWidth-1:0] beats_used;
+  logic chunk_end;
+  logic bank_conflict;
+  logic out_space;
+  logic issue;
+  logic cur_finish;
+  word_t cur_word;
+  logic [WordsPerBlock-1:0] bank_write;
+  logic [WordsPerBlock-1:0] bank_read;
+  logic [WordsPerBlock-1:0][DataWidth-1:0] bank_rdata;
+  logic form_valid_q;
+  logic form_local_q;
+  word_t form_word_q;
+  rpack_t form_pack_q;
+  rpack_t form_pack;
+  rpack_t issue_pack;
+  logic [$clog2(OutDepth+1)-1:0] out_level;
+  logic out_valid;
+  logic out_push_ready;
+
+  // Candidate heads per ID
+  // A burst is never interleaved, so while one is open only its ID may load.
+  always_comb begin
+    for (int id = 0; id < Ids; id++) begin
+      rd_candidate[id] = head_valid_i[id] && complete_i[head_slot_i[id]] &&
+          (!lock_valid_q || flush_i || lock_id_q == id_t'(id));
+    end
+  end
+
+  cld_arb_prio_age #(
+      .N(Ids),
+      .LEVELS(2)
+  ) u_rd_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(rd_candidate),
+      .level_i('0),
+      .gnt_o(rd_grant),
+      .update_i(load)
+  );
+
+  always_comb begin
+    load_id = '0;
+    for (int id = 0; id < Ids; id++) begin
+      load_id = load_id | (rd_grant[id] ? id_t'(id) : '0);
+    end
+  end
+
+  assign load_slot = head_slot_i[load_id];
+  assign load_allowed = !cur_valid_q || cur_finish;
+  assign load = load_allowed && (rd_candidate != '0);
+
+  // Form the next entry of the chunk
+  assign size_bytes = (OffsetWidth + 1)'(1) << cur_size_q;
+  assign beat_aligned = {1'b0, cur_addr_q} & ~(size_bytes - 1'b1);
+  assign pair_addr = beat_aligned + size_bytes;
+  assign after_pair_addr = pair_addr + size_bytes;
+  assign cur_word = cur_addr_q[OffsetWidth-1-:WordIndexWidth];
+  assign pair = (cur_left_q >= BeatsWidth'(2)) && !pair_addr[OffsetWidth] &&
+      (pair_addr[OffsetWidth-1-:WordIndexWidth] == cur_word);
+  assign beats_used = pair ? BeatsWidth'(2) : BeatsWidth'(1);
+  assign chunk_end = (cur_left_q == beats_used);
+
+  // Give ejection writes the bank
+  assign bank_conflict = word_valid_i && (word_index_i == cur_word) && !cur_local_q;
+  assign out_space = (32'(out_level) + 32'(form_valid_q)) < OutDepth;
+  assign issue = cur_valid_q && out_space && !bank_conflict;
+  assign cur_finish = issue && chunk_end;
+
+  always_comb begin
+    issue_pack = '0;
+    issue_pack.id = cur_id_q;
+    issue_pack.second = pair;
+    issue_pack.half[0] = cur_addr_q[WordOffsetWidth-1];
+    issue_pack.resp[0] = cur_rresp_q[cur_word];
+    issue_pack.last[0] = cur_last_q && (cur_left_q == BeatsWidth'(1));
+    if (pair) begin
+      issue_pack.half[1] = pair_addr[WordOffsetWidth-1];
+      issue_pack.resp[1] = cur_rresp_q[cur_word];
+      issue_pack.last[1] = cur_last_q && (cur_left_q == BeatsWidth'(2));
+    end
+  end
+
+  // Walk the current chunk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_slot_q <= '0;
+      cur_id_q <= '0;
+      cur_addr_q <= '0;
+      cur_size_q <= '0;
+      cur_left_q <= '0;
+      cur_last_q <= 1'b0;
+      cur_local_q <= 1'b0;
+      cur_rresp_q <= '0;
+      burst_stamp_q <= '0;
+      burst_age_q <= '0;
+      lock_valid_q <= 1'b0;
+      lock_id_q <= '0;
+    end else begin
+      burst_age_q <= age_step(burst_age_q, timer_wrap_i);
+      if (load) begin
+        cur_valid_q <= 1'b1;
+        cur_slot_q <= load_slot;
+        cur_id_q <= load_id;
+        cur_addr_q <= meta_i[load_slot].offset;
+        cur_size_q <= meta_i[load_slot].size;
+        cur_left_q <= meta_i[load_slot].beats;
+        cur_last_q <= meta_i[load_slot].last;
+        cur_local_q <= meta_i[load_slot].answered_here;
+        cur_rresp_q <= rresp_i[load_slot];
+        lock_valid_q <= !meta_i[load_slot].last;
+        lock_id_q <= load_id;
+        if (meta_i[load_slot].first) begin
+          burst_stamp_q <= stamp_i[load_slot];
+          burst_age_q   <= age_step(age_i[load_slot], timer_wrap_i);
+        end
+      end else if (issue) begin
+        cur_valid_q <= !chunk_end;
+        cur_addr_q  <= pair ? after_pair_addr[OffsetWidth-1:0] : pair_addr[OffsetWidth-1:0];
+        cur_left_q  <= cur_left_q - beats_used;
+      end
+      if (flush_i) begin
+        lock_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Read the word from its bank
+  for (genvar w = 0; w < WordsPerBlock; w++) begin : gen_bank
+    assign bank_write[w] = word_valid_i && (word_index_i == word_t'(w));
+    assign bank_read[w]  = issue && !cur_local_q && (cur_word == word_t'(w));
+
+    cld_ram_1p #(
+        .WORDS(SLOTS),
+        .WIDTH(DataWidth)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .req_i  (bank_write[w] | bank_read[w]),
+        .we_i   (bank_write[w]),
+        .addr_i (bank_write[w] ? word_slot_i : cur_slot_q),
+        .wdata_i(word_data_i),
+        .rdata_o(bank_rdata[w])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      form_valid_q <= 1'b0;
+      form_local_q <= 1'b0;
+      form_word_q <= '0;
+      form_pack_q <= '0;
+      lat_valid_o <= 1'b0;
+      lat_o <= '0;
+    end else begin
+      form_valid_q <= issue;
+      lat_valid_o  <= 1'b0;
+      if (issue) begin
+        form_local_q <= cur_local_q;
+        form_word_q  <= cur_word;
+        form_pack_q  <= issue_pack;
+        if (cur_last_q && chunk_end && !flush_i) begin
+          lat_valid_o <= 1'b1;
+          lat_o <= latency_of(burst_stamp_q, burst_age_q, timer_i);
+        end
+      end
+    end
+  end
+
+  // Attach the data
+  always_comb begin
+    form_pack = form_pack_q;
+    form_pack.data = form_local_q ? '0 : bank_rdata[form_word_q];
+  end
+
+  cld_fifo #(
+      .T(rpack_t),
+      .DEPTH(OutDepth)
+  ) u_r_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .push_valid_i(form_valid_q),
+      .push_ready_o(out_push_ready),
+      .push_data_i(form_pack),
+      .pop_valid_o(out_valid),
+      .pop_ready_i(r_ready_i | flush_i),
+      .pop_data_o(r_o),
+      .level_o(out_level)
+  );
+
+  assign r_valid_o = out_valid && !flush_i;
+
+  assign load_o = load;
+  assign load_id_o = load_id;
+  assign free_o = cur_finish;
+  assign free_slot_o = cur_slot_q;
+  assign free_last_o = cur_last_q;
+  assign free_id_o = cur_id_q;
+  assign busy_o = cur_valid_q || form_valid_q || out_valid;
+
+`ifndef SYNTHESIS
+  // Assertions
+  logic [SLOTS-1:0][WordsPerBlock-1:0] words_seen_q;
+
+  // Track arrived words for the checks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_seen_q <= '0;
+    end else begin
+      if (word_valid_i) begin
+        words_seen_q[word_slot_i][word_index_i] <= 1'b1;
+      end
+      if (cur_finish) begin
+        words_seen_q[cur_slot_q] <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue && !cur_local_q |-> words_seen_q[cur_slot_q][cur_word])
+  else $error("cld_ni_rob_read: slot read before its word arrived");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> complete_i[load_slot])
+  else $error("cld_ni_rob_read: slot loaded before it was complete");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   word_valid_i && cur_valid_q |-> word_slot_i != cur_slot_q)
+  else $error("cld_ni_rob_read: word written into the slot being read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) form_valid_q |-> out_push_ready)
+  else $error("cld_ni_rob_read: R output overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_o && !r_ready_i |=> flush_i || (r_valid_o && $stable(
+      r_o
+  )))
+  else $error("cld_ni_rob_read: R output changed while stalled");
+`endif
+
+endmodule
