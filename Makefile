@@ -34,6 +34,11 @@ elab:
 	@echo "[elab] yosys read_slang $(FILELIST)"
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl -- $(FILELIST) $(TOP)
 
+# Model-check the ordering protocol (rumur from Debian)
+model:
+	@command -v rumur >/dev/null || { echo "rumur not found: apt-get install rumur"; exit 1; }
+	BUILD_ROOT=$(BUILD) dv/murphi/run.sh
+
 # Synthesize one block with the OpenROAD flow on ASAP7 and time it at the slow corner
 SYNTH_DESIGN ?= cld_router
 SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)
