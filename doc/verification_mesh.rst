@@ -1,0 +1,406 @@
+Network verification
+====================
+
+The router mesh is verified at the ports of ``cld_mesh``, where the network
+interfaces would otherwise sit. The testbench ``cld_mesh_tb`` contains one
+harness for ``CldDefaultCfg`` (8x8, both regions, 56 tiles and 14 access
+points) and one for ``CldSmallCfg`` (4x4 with one 2x2 region, 12 tiles and 8
+access points). The ``+cfg`` plusarg selects the harness that runs, and the
+other keeps its clock stopped. The routing tables come from the C reference
+model and are loaded over the configuration bus, so every test also checks
+the table path.
+
+The define ``CLD_MESH_SMALL`` or ``CLD_MESH_DEFAULT`` leaves only one harness
+in a build. Verilator needs about 3 GB to build the small mesh and more than
+12 GB for the 8x8 mesh, so ``dv/mesh/tb.f`` builds the small configuration
+for CI. The default-configuration tests and measurements need a build with
+``CLD_MESH_DEFAULT`` and the same file list. A run whose ``+cfg`` names a
+configuration that is not in the build fails at once.
+
+Testbench
+---------
+
+Each endpoint (a tile's local port or an access point) has a sender and a
+sink. Both follow the link rules of the specification.
+
+.. list-table:: Endpoint models
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Model
+     - Behaviour
+   * - Sender
+     - Keeps one packet queue per VC and counts credits per VC from 4. Each
+       cycle it sends one flit, from an express VC first and otherwise round
+       robin over the VCs with a flit and a credit. Flits of different VCs
+       interleave, and a VC finishes its packet before it starts the next. A
+       request head is injected only if the router's ``dest_valid_o`` bit for
+       its destination is set.
+   * - Sink
+     - Holds four flits per VC. Each cycle it frees at most one flit, with a
+       probability set by ``+ready`` (percent), and returns its credit on the
+       next cycle. A sink can also be held to build back-pressure on purpose.
+
+A packet carries its identifier in the address field of its header and a
+pattern derived from the identifier and flit index in every other bit. The
+scoreboard checks every arriving flit:
+
+- the packet is known, arrives once, and arrives at its own destination endpoint;
+- its class is kept (VC 0 to 2 for requests, 3 to 5 for responses), and
+  express packets stay on the express VC;
+- the payload of every flit matches, the head and tail marks sit on the
+  first and last flit, and no other head arrives on that VC before the tail;
+- no sink VC ever holds more than four flits, and no sender ever gets a credit
+  that would take it above four;
+- no router reports a route error.
+
+At the end of a test the harness sets drain and expects every live router to
+report idle within 500 cycles. Then every packet must have arrived. A run
+fails when no packet has arrived for 4,000 cycles while some are outstanding,
+or when it reaches ``+max_cycles`` (3,000,000 by default).
+
+Table loading
+~~~~~~~~~~~~~
+
+The harness writes every entry of every live router with drain set and
+patience from ``+patience`` (4 by default). It makes one access every three
+cycles. For each access it checks that the owning router answers exactly one
+cycle after it sees the request, with ack set and err clear, and that no other
+node answers. It then reads every entry back, compares it with the model, and
+compares the router's ``dest_valid_o`` bits with the request-valid bits of the
+model. Traffic starts after drain is cleared.
+
+Reference model
+---------------
+
+The model is plain C99 in ``dv/model`` and is reached over DPI through
+``dv/model/cld_model_dpi.svh``. Include that file inside a module or package,
+and call ``cld_model_from_cfg`` with the build configuration before anything
+else.
+
+Topology
+~~~~~~~~
+
+Tiles are numbered in node order over the live routers. Access points are
+numbered per region in the order of regions in the configuration, and inside a
+region along its border: the south side from west to east, the east side from
+south to north, the north side from east to west and the west side from north
+to south. A border step outside the mesh or inside a region is skipped. An
+endpoint index runs over the tiles first and then over the access points. The
+testbench checks this numbering against ``cld_pkg`` before it starts.
+
+Communication graphs
+~~~~~~~~~~~~~~~~~~~~
+
+The all-to-all graph sends requests from every tile to every other endpoint,
+and responses from every endpoint to every tile. It therefore also covers
+responses between tiles, which the stream build and the network tests use.
+An application-specific graph is a text file with one flow per line, written
+as the class followed by the source and destination endpoints. An endpoint is
+``x,y,port`` with port ``N``, ``E``, ``S``, ``W`` or ``L`` (local). ``#``
+starts a comment. For example, ``req 1,0,L 3,2,N`` is a request from tile
+(1,0) to the access point at (3,2) that faces north. The graphs used by the
+tests are in ``dv/tests/cases/graph_*.txt``.
+
+Escape routes
+~~~~~~~~~~~~~
+
+The escape routes are destination based, with one port per router and
+destination, and both classes use the same routes. The builder labels every
+live router with its distance from a root and calls a hop up when it moves
+towards the root. A route takes its up hops before its down hops, and a router
+that can reach the destination on down hops alone always does. Such up*/down*
+routes cannot form a dependency cycle with a mesh that has holes, and every
+router can reach every other one. The builder tries every live router as the
+root and keeps the one whose busiest link carries the least uniform traffic.
+
+The builder then grows the routes again. The dependency graph is seeded with
+every turn that up*/down* allows, and a shorter or less loaded route may add
+other turns where they keep the graph acyclic. Four passes reweigh each link by
+its load in the previous pass. The result is kept only if its busiest link is
+lighter. Every step is deterministic.
+
+Adaptive masks and closure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With adaptive tables a router on a shortest path of some flow to a destination
+allows every port to a live neighbour that is one hop closer, measured around
+the regions. With escape-only tables every mask is empty. For each class and
+destination the builder follows the adaptive masks and escape ports from every
+source of that class, and gives every router it reaches a valid entry for the
+class. A mask port is then kept only if the neighbour has a valid entry for
+every class that is valid at the router. The destination router's own entry is
+valid with the local port as its escape port, because the router uses the
+header's destination port there.
+
+Checks and figures of merit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cld_model_build`` returns the number of faults that ``cld_model_check``
+finds, and a test fails on any of them. The checks are listed below.
+
+- From every router with a valid entry, the escape ports reach the destination
+  through routers with valid entries for the same class.
+- Every adaptive port leads to a neighbour with an entry for each class that is
+  valid at the router.
+- Every flow has a valid entry at its source.
+- For each class, the escape dependency graph over all valid entries is
+  acyclic. The express graph of each class follows the escape routes from the
+  sources of the class on VCs of its own, and it is checked separately.
+
+The model reports the degree of adaptiveness as it is defined in "Deadlock Free
+Routing Algorithms for Mesh Topology NoC Systems with Regions", section 4.1. It
+is the share of shortest paths between the ends of each flow that the tables
+admit, averaged over the flows. A path is admitted if it follows adaptive
+ports and then, at most once, switches to the escape route for the rest of
+the way. The model also reports the escape load of every link for uniform
+traffic among tiles, in flits per cycle per flit/node/cycle offered, and the
+load of the busiest link on each horizontal cut. The inverse of the busiest
+load bounds the escape-only throughput.
+
+Tests
+-----
+
+Each test prints its progress and ends with a line holding PASS or FAIL. The
+CI list is ``dv/mesh/tests.txt`` and holds the tests of the small
+configuration. Tests marked "default" in the table below, and the full-length
+measurements, run in the default-configuration build.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Configuration
+     - What it checks
+   * - ``zero_load``, ``small_zero_load``
+     - both
+     - One single-flit packet at a time on every route: requests from every
+       tile to every other endpoint and responses from every access point to
+       every tile. Each must take at most 3h+4 cycles from the cycle its head
+       is valid on the input link to the cycle after it is valid on the output
+       link. An adaptive packet is held to its shortest path and an escape or
+       express packet to its escape route. The worst margin is printed.
+   * - ``small_zero_load_escape``, ``small_zero_load_express``
+     - small
+     - The same on escape-only tables, and on the express VCs.
+   * - ``random_adaptive``, ``random_escape`` and their ``small_`` forms
+     - both
+     - Random traffic over the all-to-all graph with packets of one to five
+       flits, part of them on the escape and express VCs, and sinks that stall.
+   * - ``small_random_slow_sinks``
+     - small
+     - Sinks ready 15% of the time and a patience of one cycle, so most heads
+       fall back to escape.
+   * - ``app_hotspot``, ``app_r2_single_flow``, ``small_app_cross``
+     - both
+     - Tables built from an application-specific graph, with high offered load
+       and slow sinks, so adaptive packets take detours that leave the escape
+       path of their flow.
+   * - ``around_region`` (``small_around_region``, ``around_west_region``)
+     - both
+     - Every route whose straight line crosses a region, on the adaptive and
+       escape VCs, at zero load. In the default configuration this includes
+       the tiles and access points on either side of the west region.
+   * - ``corner_fallback``, ``small_corner_fallback``
+     - both
+     - The model picks a router beside a region where one destination has a
+       single adaptive port and a different escape port. A held sink fills the
+       adaptive channel behind that port, and a probe packet must then arrive
+       within 200 cycles by falling back to escape.
+   * - ``adaptive_ring``
+     - default
+     - Eight five-flit packets from each router of the 2x2 block at (5,5) to
+       the opposite corner, so each turns once around the ring. The sinks are
+       held for 200 cycles while the packets pile up. Every packet must then
+       arrive, which it cannot if an adaptive VC is granted behind another
+       packet's tail.
+   * - ``saturation_short``, ``small_saturation``
+     - both
+     - Five-flit packets among tiles, half in each class, with every source
+       kept backlogged and free sinks. The throughput accepted after a
+       warm-up must reach 0.28 flit/node/cycle with adaptive tables.
+   * - ``express_short``, ``small_express``
+     - both
+     - Best-effort five-flit traffic kept backlogged, half of the tile
+       requests going to access points, plus single-flit express packets
+       regulated by a token bucket of 13/256 flit per cycle and depth 4 at
+       every endpoint. Every express packet must arrive within 3h+16 cycles
+       of its escape route.
+
+The full-length measurements repeat the saturation test with a window of
+20,000 cycles for both kinds of table, and run the express test for 200,000
+cycles on two seeds.
+
+Cover points
+------------
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Test
+   * - Destination reachable only around the west region
+     - ``around_west_region``
+   * - Adaptive packet falls back to escape beside a region
+     - ``corner_fallback``, ``small_corner_fallback``
+   * - Adaptive hop off the escape path of an application-specific flow
+     - ``app_r2_single_flow``, ``app_hotspot``
+   * - Full VC buffers at every sink, credits returned one per cycle
+     - ``small_random_slow_sinks``, ``app_hotspot``
+   * - Four packets in a ring of adaptive channels, each turning once
+     - ``adaptive_ring``
+   * - Express flits beside backlogged best-effort traffic
+     - ``express_short``, ``express_bound``
+   * - Table write and read-back on every router, with only the owner answering
+     - every test
+   * - Idle reported after traffic with drain set
+     - every test
+
+Running
+-------
+
+Run the CI list with ``make test`` and one test with ``make test
+TESTBENCHES=mesh TEST_ONLY=small_zero_load``. Logs are written to
+``build/mesh``. To see the model's report for a configuration without a
+simulation, run any test. The report is printed before the tables are
+loaded.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+cfg``
+     - ``default``
+     - ``default`` or ``small``
+   * - ``+test``
+     - ``zero_load``
+     - test sequence
+   * - ``+tables``
+     - ``adaptive``
+     - ``adaptive`` or ``escape``
+   * - ``+graph``
+     - all-to-all
+     - communication graph file
+   * - ``+seed``
+     - 1
+     - seed of the traffic generator
+   * - ``+packets``, ``+rate``
+     - 2000, 50
+     - packets of a random test, and offered packets per 1000 cycles per
+       endpoint
+   * - ``+ready``
+     - 100
+     - sink readiness in percent
+   * - ``+length``
+     - 5
+     - longest packet in flits
+   * - ``+escape``, ``+express``
+     - 10, 10
+     - percent of random packets sent on the escape and express VCs. In the
+       express test ``+express`` is the bucket rate in 1/256 flit per cycle.
+   * - ``+patience``
+     - 4
+     - escape patience driven on the configuration bus
+   * - ``+warmup``, ``+cycles``, ``+target``
+     - 2000, 20000, 0
+     - measurement window and the throughput the test must reach
+   * - ``+trace``
+     - off
+     - print every flit and credit at the endpoints
+
+Results
+-------
+
+The model figures below come from the report that every test prints. The
+loads are in flits per cycle on the link for each flit/node/cycle of uniform
+tile traffic.
+
+.. list-table:: Table figures from the model
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Default configuration
+     - Small configuration
+   * - Degree of adaptiveness, adaptive tables
+     - 1.000
+     - 1.000
+   * - Degree of adaptiveness, escape-only tables
+     - 0.380
+     - 0.791
+   * - Mean escape route and mean shortest path, hops
+     - 5.80 and 5.52
+     - 3.88 and 3.27
+   * - Busiest escape link
+     - 5.62, (5,4) north
+     - 2.82
+   * - Busiest escape link on the cut between rows 3 and 4
+     - 5.47 north, 4.40 south
+     - not applicable
+   * - Escape-only throughput bound
+     - 0.178 flit/node/cycle
+     - 0.355 flit/node/cycle
+   * - Application-specific graphs
+     - no faults, no mask port dropped
+     - no faults, no mask port dropped
+
+The escape routes are far from balanced on the default configuration. An even
+split of uniform traffic over the five links of the cut between rows 3 and 4
+would load each with 2.85, so the escape-only figure cannot reach 0.28
+flit/node/cycle with these tables. The adaptive figure depends on how much
+traffic falls back to escape near saturation.
+
+.. list-table:: Simulation results on the router RTL
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Result
+     - Measured
+   * - ``small_zero_load``
+     - pass
+     - 324 routes, every one at exactly 3h+4 cycles (margin 0)
+   * - ``small_zero_load_escape``
+     - pass
+     - 324 routes on escape-only tables, margin 0
+   * - ``small_zero_load_express``
+     - pass
+     - 324 routes on the express VCs, margin 0
+   * - ``small_around_region``
+     - pass
+     - 12 routes across the region, adaptive and escape, margin 0
+   * - ``small_random_escape``
+     - pass
+     - 3,000 packets
+   * - ``small_corner_fallback``
+     - pass
+     - The probe arrived 25 cycles after injection while the adaptive channel
+       was blocked.
+   * - ``small_random_adaptive``, ``small_random_slow_sinks``
+     - pass
+     - 3,000 and 2,000 packets
+   * - ``small_app_cross``
+     - pass
+     - 2,000 packets, also with 20% and 30% express packets
+   * - ``small_saturation``
+     - pass
+     - 0.299 flit/node/cycle accepted with adaptive tables
+   * - ``small_saturation_escape``
+     - reported
+     - 0.245 flit/node/cycle accepted with escape-only tables
+   * - ``small_express``
+     - pass
+     - 20,284 express packets in 20,000 cycles, worst margin to 3h+16 of 7
+       cycles
+
+The small-configuration figures show how the tests behave, but the targets
+are defined on the default configuration. The tests of the default
+configuration and the full-length measurements have not been run, because
+the 8x8 mesh could not be built (Verilator was stopped at 11.9 GB). The
+zero-load target, the saturation throughput and the express bound are
+therefore not yet measured on the default configuration.

@@ -1,0 +1,956 @@
+// Mesh harness for one configuration
+
+module cld_mesh_harness
+  import cld_pkg::*;
+  import cld_mesh_tb_pkg::*;
+#(
+    parameter cld_cfg_t CFG = CldDefaultCfg,
+    parameter string NAME = "default"
+);
+
+  `include "cld_model_dpi.svh"
+
+  localparam int Nodes = num_nodes(CFG);
+  localparam int NumAps = num_aps_total(CFG);
+  localparam int Tiles = num_tiles(CFG);
+  localparam int Endpoints = Tiles + NumAps;
+  localparam int StallLimit = 4000;
+  localparam int BucketScale = 256;
+
+  // Run settings
+  bit enabled;
+  string test_name;
+  string tables;
+  string graph;
+  int seed;
+  int packet_limit;
+  int rate;
+  int ready;
+  int patience;
+  int max_length;
+  int escape_share;
+  int express_share;
+  bit trace;
+  int run_cycles;
+  int warmup_cycles;
+  real target;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  longint cycle = 0;
+  int errors = 0;
+
+  // Mesh ports
+  cld_flit_t [Nodes-1:0] local_in_flit;
+  cld_credit_t [Nodes-1:0] local_in_credit;
+  cld_flit_t [Nodes-1:0] local_out_flit;
+  cld_credit_t [Nodes-1:0] local_out_credit;
+  cld_flit_t [NumAps-1:0] ap_in_flit;
+  cld_credit_t [NumAps-1:0] ap_in_credit;
+  cld_flit_t [NumAps-1:0] ap_out_flit;
+  cld_credit_t [NumAps-1:0] ap_out_credit;
+  cld_cfgbus_req_t cfg_req;
+  cld_cfgbus_rsp_t [Nodes-1:0] cfg_rsp;
+  logic [Nodes-1:0][MaxNodes-1:0] dest_valid;
+  logic [Nodes-1:0] idle;
+  cld_route_err_t [Nodes-1:0] route_err;
+
+  cld_mesh #(
+      .CFG(CFG)
+  ) u_mesh (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .local_in_flit_i   (local_in_flit),
+      .local_in_credit_o (local_in_credit),
+      .local_out_flit_o  (local_out_flit),
+      .local_out_credit_i(local_out_credit),
+      .ap_in_flit_i      (ap_in_flit),
+      .ap_in_credit_o    (ap_in_credit),
+      .ap_out_flit_o     (ap_out_flit),
+      .ap_out_credit_i   (ap_out_credit),
+      .cfg_req_i         (cfg_req),
+      .cfg_rsp_o         (cfg_rsp),
+      .dest_valid_o      (dest_valid),
+      .idle_o            (idle),
+      .route_err_o       (route_err)
+  );
+
+  // Endpoints and flows
+  int endpoint_node[Endpoints];
+  int endpoint_port[Endpoints];
+  int flows_from[Endpoints][$];
+
+  // Scoreboard
+  cld_packet packets[$];
+  int delivered_count = 0;
+  longint last_progress = 0;
+
+  // Senders
+  cld_packet send_queue[Endpoints][NumVcs][$];
+  int send_index[Endpoints][NumVcs];
+  int credits[Endpoints][NumVcs];
+  int send_turn[Endpoints];
+  int bucket[Endpoints];
+
+  // Sinks
+  int sink_fill[Endpoints][NumVcs];
+  int receiving[Endpoints][NumVcs];
+  int receive_index[Endpoints][NumVcs];
+  bit sink_hold[Endpoints];
+  int sink_turn[Endpoints];
+
+  // Traffic control and measurement
+  bit engine_on = 1'b0;
+  int traffic_mode = 0;
+  longint window_start;
+  longint window_end;
+  longint window_flits = 0;
+  int worst_margin;
+  int express_worst_margin;
+  int express_delivered = 0;
+
+  localparam int ModeIdle = 0;
+  localparam int ModeRandom = 1;
+  localparam int ModeSaturation = 2;
+  localparam int ModeExpress = 3;
+
+  logic [31:0] random_state;
+
+  function automatic int next_random(int range);
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return range > 0 ? int'(random_state % 32'(range)) : 0;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %s [%0d]: %s", test_name, cycle, message);
+  endfunction
+
+  function automatic bit is_tile(int endpoint);
+    return endpoint < Tiles;
+  endfunction
+
+  // Read settings
+  initial begin
+    string selected;
+    if (!$value$plusargs("cfg=%s", selected)) selected = "default";
+    enabled = selected == NAME;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "zero_load";
+    if (!$value$plusargs("tables=%s", tables)) tables = "adaptive";
+    if (!$value$plusargs("graph=%s", graph)) graph = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("packets=%d", packet_limit)) packet_limit = 2000;
+    if (!$value$plusargs("rate=%d", rate)) rate = 50;
+    if (!$value$plusargs("ready=%d", ready)) ready = 100;
+    if (!$value$plusargs("patience=%d", patience)) patience = 4;
+    if (!$value$plusargs("length=%d", max_length)) max_length = 5;
+    if (!$value$plusargs("escape=%d", escape_share)) escape_share = 10;
+    if (!$value$plusargs("express=%d", express_share)) express_share = 10;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("warmup=%d", warmup_cycles)) warmup_cycles = 2000;
+    if (!$value$plusargs("target=%f", target)) target = 0.0;
+    trace = $test$plusargs("trace");
+    random_state = 32'(seed) * 32'd2654435761 + 32'd1;
+    if (random_state == 0) random_state = 1;
+  end
+
+  // Generate the clock of the selected configuration only
+  initial begin
+    clk = 1'b0;
+    #1;
+    if (enabled) forever #1042 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Packets
+
+  function automatic cld_packet new_packet(int src, int dst, int cls, int kind, int length);
+    cld_packet packet = new();
+    packet.id = packets.size();
+    packet.src = src;
+    packet.dst = dst;
+    packet.src_node = endpoint_node[src];
+    packet.src_port = endpoint_port[src];
+    packet.dst_node = endpoint_node[dst];
+    packet.dst_port = endpoint_port[dst];
+    packet.cls = cls;
+    packet.kind = kind;
+    packet.length = length;
+    packet.hops = cld_model_route_length(packet.src_node, packet.dst_node);
+    packet.inject_cycle = -1;
+    packet.eject_cycle = -1;
+    packets.push_back(packet);
+    send_queue[src][packet.vc()].push_back(packet);
+    return packet;
+  endfunction
+
+  // Pick a flow of this source, or -1
+  function automatic int pick_flow(int src);
+    if (flows_from[src].size() == 0) return -1;
+    return flows_from[src][next_random(flows_from[src].size())];
+  endfunction
+
+  function automatic int pending(int src, int vc);
+    return send_queue[src][vc].size();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Link engine
+
+  function automatic cld_flit_t out_flit(int endpoint);
+    if (is_tile(endpoint)) return local_out_flit[endpoint_node[endpoint]];
+    return ap_out_flit[endpoint-Tiles];
+  endfunction
+
+  function automatic cld_credit_t in_credit(int endpoint);
+    if (is_tile(endpoint)) return local_in_credit[endpoint_node[endpoint]];
+    return ap_in_credit[endpoint-Tiles];
+  endfunction
+
+  // Check one arriving flit against the scoreboard
+  function automatic void receive(int endpoint, cld_flit_t flit);
+    int vc = int'(flit.vc);
+    int id;
+    cld_packet packet;
+    cld_header_t header;
+
+    if (vc >= NumVcs) begin
+      fail($sformatf("endpoint %0d received a flit on VC %0d", endpoint, vc));
+      return;
+    end
+    sink_fill[endpoint][vc]++;
+    if (trace) begin
+      $display("[%0d] endpoint %0d receives VC %0d head %0d tail %0d", cycle, endpoint, vc,
+               flit.head, flit.tail);
+    end
+    if (sink_fill[endpoint][vc] > VcDepth) begin
+      fail($sformatf("endpoint %0d VC %0d received more flits than its credits", endpoint, vc));
+    end
+
+    // Start or continue the packet on this VC
+    if (flit.head) begin
+      if (receiving[endpoint][vc] >= 0) begin
+        fail($sformatf(
+             "endpoint %0d VC %0d: head of a new packet inside packet %0d",
+             endpoint,
+             vc,
+             receiving[endpoint][vc]
+             ));
+      end
+      header = flit.payload[HeaderWidth-1:0];
+      id = int'(header.addr);
+      if (id < 0 || id >= packets.size()) begin
+        fail($sformatf("endpoint %0d received unknown packet %0d", endpoint, id));
+        receiving[endpoint][vc] = -1;
+        return;
+      end
+      receiving[endpoint][vc] = id;
+      receive_index[endpoint][vc] = 0;
+      packet = packets[id];
+      if (packet.delivered || packet.eject_cycle >= 0) begin
+        fail($sformatf("packet %0d delivered twice", id));
+      end
+      if (packet.dst != endpoint) begin
+        fail($sformatf(
+             "packet %0d for endpoint %0d arrived at endpoint %0d", id, packet.dst, endpoint));
+      end
+      if (vc / 3 != packet.cls) begin
+        fail($sformatf("packet %0d of class %0d arrived on VC %0d", id, packet.cls, vc));
+      end
+      if ((packet.kind == KindExpress) != (vc % 3 == KindExpress)) begin
+        fail($sformatf("packet %0d of kind %0d arrived on VC %0d", id, packet.kind, vc));
+      end
+      packet.eject_cycle = cycle;
+      check_latency(packet);
+    end else if (receiving[endpoint][vc] < 0) begin
+      fail($sformatf("endpoint %0d VC %0d: body flit without a head", endpoint, vc));
+      return;
+    end
+
+    packet = packets[receiving[endpoint][vc]];
+    if (flit.payload != packet.payload(receive_index[endpoint][vc])) begin
+      fail($sformatf("packet %0d flit %0d payload differs", packet.id, receive_index[endpoint][vc]
+           ));
+    end
+    if (flit.tail != (receive_index[endpoint][vc] == packet.length - 1)) begin
+      fail($sformatf("packet %0d flit %0d tail mark wrong", packet.id, receive_index[endpoint][vc]
+           ));
+    end
+    receive_index[endpoint][vc]++;
+    if (flit.tail || receive_index[endpoint][vc] >= packet.length) begin
+      packet.delivered = 1'b1;
+      delivered_count++;
+      last_progress = cycle;
+      receiving[endpoint][vc] = -1;
+      if (is_tile(endpoint) && cycle >= window_start && cycle < window_end) begin
+        window_flits += packet.length;
+      end
+    end
+  endfunction
+
+  // Latency bounds: zero load and express
+  function automatic void check_latency(cld_packet packet);
+    int latency = int'(packet.eject_cycle - packet.inject_cycle);
+    int hops;
+    int margin;
+    if (test_name == "zero_load" || test_name == "zero_load_express" ||
+        test_name == "around_region") begin
+      hops = packet.kind == KindAdaptive ? cld_model_shortest(packet.src_node, packet.dst_node) :
+          packet.hops;
+      margin = 3 * hops + 4 - latency;
+      if (margin < worst_margin) worst_margin = margin;
+      if (margin < 0) begin
+        fail($sformatf(
+             "packet %0d endpoint %0d to %0d over %0d hops took %0d cycles",
+             packet.id,
+             packet.src,
+             packet.dst,
+             hops,
+             latency
+             ));
+      end
+    end
+    if (packet.kind == KindExpress && traffic_mode == ModeExpress) begin
+      margin = 3 * packet.hops + 16 - latency;
+      express_delivered++;
+      if (margin < express_worst_margin) express_worst_margin = margin;
+      if (margin < 0) begin
+        fail($sformatf(
+             "express packet %0d over %0d hops took %0d cycles", packet.id, packet.hops, latency));
+      end
+    end
+  endfunction
+
+  // List what is still in flight
+  function automatic void report_outstanding();
+    int shown = 0;
+    int per_vc[NumVcs];
+    foreach (per_vc[vc]) per_vc[vc] = 0;
+    foreach (packets[i]) if (!packets[i].delivered) per_vc[packets[i].vc()]++;
+    $display("  outstanding per VC: %0d %0d %0d %0d %0d %0d", per_vc[0], per_vc[1], per_vc[2],
+             per_vc[3], per_vc[4], per_vc[5]);
+    foreach (packets[i]) begin
+      if (!packets[i].delivered && shown < 10) begin
+        $display(
+            "  packet %0d endpoint %0d (node %0d) to endpoint %0d (node %0d port %0d) VC %0d, %0d flits, injected at %0d",
+            i, packets[i].src, packets[i].src_node, packets[i].dst, packets[i].dst_node,
+            packets[i].dst_port, packets[i].vc(), packets[i].length, packets[i].inject_cycle);
+        shown++;
+      end
+    end
+    for (int n = 0; n < Nodes; n++) begin
+      if (node_live(CFG, n) && !idle[n]) $display("  router %0d is not idle", n);
+    end
+  endfunction
+
+  // Choose the VC that sends this cycle, express first
+  function automatic int choose_vc(int endpoint);
+    for (int vc = KindExpress; vc < NumVcs; vc += 3) begin
+      if (pending(endpoint, vc) > 0 && credits[endpoint][vc] > 0) return vc;
+    end
+    for (int step = 0; step < NumVcs; step++) begin
+      int vc = (send_turn[endpoint] + step) % NumVcs;
+      if (pending(endpoint, vc) > 0 && credits[endpoint][vc] > 0) begin
+        send_turn[endpoint] = (vc + 1) % NumVcs;
+        return vc;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Send one flit from this endpoint, if any may go
+  function automatic cld_flit_t send(int endpoint);
+    cld_flit_t flit = '0;
+    int vc = choose_vc(endpoint);
+    cld_packet packet;
+    if (vc < 0) return flit;
+    packet = send_queue[endpoint][vc][0];
+
+    // Inject a head only if the router holds a request entry for it
+    if (send_index[endpoint][vc] == 0) begin
+      if (packet.cls == 0 && !dest_valid[endpoint_node[endpoint]][packet.dst_node]) begin
+        fail($sformatf(
+             "router %0d reports no entry for node %0d", endpoint_node[endpoint], packet.dst_node));
+      end
+      packet.inject_cycle = cycle;
+    end
+    flit = packet.flit(send_index[endpoint][vc]);
+    if (trace) begin
+      $display("[%0d] endpoint %0d sends packet %0d flit %0d on VC %0d to endpoint %0d", cycle,
+               endpoint, packet.id, send_index[endpoint][vc], vc, packet.dst);
+    end
+    credits[endpoint][vc]--;
+    send_index[endpoint][vc]++;
+    if (send_index[endpoint][vc] == packet.length) begin
+      void'(send_queue[endpoint][vc].pop_front());
+      send_index[endpoint][vc] = 0;
+    end
+    return flit;
+  endfunction
+
+  // Free one buffered flit at this sink and return its credit
+  function automatic cld_credit_t drain_sink(int endpoint);
+    cld_credit_t credit = '0;
+    if (sink_hold[endpoint] || next_random(100) >= ready) return credit;
+    for (int step = 0; step < NumVcs; step++) begin
+      int vc = (sink_turn[endpoint] + step) % NumVcs;
+      if (sink_fill[endpoint][vc] > 0) begin
+        sink_fill[endpoint][vc]--;
+        sink_turn[endpoint] = (vc + 1) % NumVcs;
+        credit.valid = 1'b1;
+        credit.vc = cld_vc_t'(vc);
+        return credit;
+      end
+    end
+    return credit;
+  endfunction
+
+  // Offer new packets for this cycle
+  function automatic void generate_traffic();
+    for (int src = 0; src < Endpoints; src++) begin
+      int flow;
+      int kind;
+      case (traffic_mode)
+        ModeRandom: begin
+          if (packets.size() >= packet_limit || next_random(1000) >= rate) continue;
+          flow = pick_flow(src);
+          if (flow < 0) continue;
+          kind = next_random(100) < express_share ? KindExpress :
+              next_random(100) < escape_share ? KindEscape : KindAdaptive;
+          void'(new_packet(
+              src,
+              cld_model_flow_destination(
+                  flow
+              ),
+              cld_model_flow_class(
+                  flow
+              ),
+              kind,
+              kind == KindExpress ? 1 : 1 + next_random(
+                  max_length)
+          ));
+        end
+        ModeSaturation: begin
+          if (!is_tile(src)) continue;
+          for (int cls = 0; cls < 2; cls++) begin
+            int dst;
+            if (pending(src, cls * 3 + KindAdaptive) >= 2) continue;
+            do dst = next_random(Tiles); while (dst == src);
+            void'(new_packet(src, dst, cls, KindAdaptive, max_length));
+          end
+        end
+        ModeExpress: begin
+          int dst;
+          int cls = is_tile(src) ? 0 : 1;
+
+          // Keep best-effort traffic backlogged, half of the tile requests to access points
+          if (pending(src, cls * 3 + KindAdaptive) < 2) begin
+            if (!is_tile(src) || next_random(2) == 0) dst = next_random(Tiles);
+            else dst = Tiles + next_random(NumAps);
+            if (dst != src) void'(new_packet(src, dst, cls, KindAdaptive, max_length));
+          end
+
+          // Regulate express with a token bucket
+          bucket[src] += express_share;
+          if (bucket[src] > 4 * BucketScale) bucket[src] = 4 * BucketScale;
+          if (bucket[src] >= BucketScale && pending(src, cls * 3 + KindExpress) == 0) begin
+            flow = pick_flow(src);
+            if (flow >= 0 && cld_model_flow_class(flow) == cls) begin
+              bucket[src] -= BucketScale;
+              void'(new_packet(src, cld_model_flow_destination(flow), cls, KindExpress, 1));
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cld_flit_t   flit;
+    cld_credit_t credit;
+    if (engine_on) begin
+
+      // Collect flits, credits and route errors
+      for (int e = 0; e < Endpoints; e++) begin
+        flit   = out_flit(e);
+        credit = in_credit(e);
+        if (flit.valid) receive(e, flit);
+        if (credit.valid) begin
+          if (int'(credit.vc) >= NumVcs || credits[e][credit.vc] >= VcDepth) begin
+            fail($sformatf(
+                 "endpoint %0d got a credit beyond the buffer depth on VC %0d", e, credit.vc));
+          end else begin
+            credits[e][credit.vc]++;
+          end
+          if (trace) $display("[%0d] endpoint %0d gets a credit on VC %0d", cycle, e, credit.vc);
+        end
+      end
+      for (int n = 0; n < Nodes; n++) begin
+        if (route_err[n].valid) begin
+          fail($sformatf(
+               "router %0d reports a route error, input port %0d, node %0d port %0d",
+               route_err[n].node,
+               route_err[n].in_port,
+               route_err[n].dst.node,
+               route_err[n].dst.port
+               ));
+        end
+      end
+
+      // Offer traffic, send flits and free sink buffers
+      generate_traffic();
+      for (int e = 0; e < Endpoints; e++) begin
+        flit   = send(e);
+        credit = drain_sink(e);
+        if (is_tile(e)) begin
+          local_in_flit[endpoint_node[e]] <= flit;
+          local_out_credit[endpoint_node[e]] <= credit;
+        end else begin
+          ap_in_flit[e-Tiles] <= flit;
+          ap_out_credit[e-Tiles] <= credit;
+        end
+      end
+
+      // Stop a stalled network
+      if (delivered_count < packets.size() && cycle - last_progress > StallLimit) begin
+        fail($sformatf(
+             "no packet delivered for %0d cycles, %0d outstanding",
+             StallLimit,
+             packets.size() - delivered_count
+             ));
+        report_outstanding();
+        $display("FAIL %s (%s configuration, stalled)", test_name, NAME);
+        $fatal(1, "stalled");
+      end
+    end else begin
+      local_in_flit <= '0;
+      local_out_credit <= '0;
+      ap_in_flit <= '0;
+      ap_out_credit <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration bus
+
+  task automatic cfg_access(input int node, input int offset, input bit write,
+                            input logic [31:0] wdata, output logic [31:0] rdata);
+    @(posedge clk);
+    cfg_req.valid  <= 1'b1;
+    cfg_req.write  <= write;
+    cfg_req.node   <= cld_node_t'(node);
+    cfg_req.offset <= CfgOffsetWidth'(offset);
+    cfg_req.wdata  <= wdata;
+    @(posedge clk);
+    cfg_req.valid <= 1'b0;
+    cfg_req.write <= 1'b0;
+    cfg_req.wdata <= '0;
+
+    // Expect an answer from the owner alone, one cycle after the request
+    @(posedge clk);
+    rdata = cfg_rsp[node].rdata;
+    for (int n = 0; n < Nodes; n++) begin
+      if (n == node && (!cfg_rsp[n].ack || cfg_rsp[n].err)) begin
+        fail($sformatf(
+             "node %0d answered offset 0x%03x with ack %0d err %0d",
+             n,
+             offset,
+             cfg_rsp[n].ack,
+             cfg_rsp[n].err
+             ));
+      end
+      if (n != node && cfg_rsp[n] != '0) begin
+        fail($sformatf("node %0d answered an access to node %0d", n, node));
+      end
+    end
+  endtask
+
+  task automatic load_tables();
+    logic [31:0] rdata;
+    int entry;
+    $display("%s: loading tables into %0d routers", test_name, Tiles);
+    for (int n = 0; n < Nodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int d = 0; d < Nodes; d++) begin
+        cfg_access(n, 4 * d, 1'b1, 32'(cld_model_table_entry(n, d)), rdata);
+      end
+    end
+
+    // Read every entry back and compare the exported valid bits
+    $display("%s: reading tables back", test_name);
+    for (int n = 0; n < Nodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int d = 0; d < Nodes; d++) begin
+        entry = cld_model_table_entry(n, d);
+        cfg_access(n, 4 * d, 1'b0, '0, rdata);
+        if (rdata != 32'(entry)) begin
+          fail($sformatf("router %0d entry %0d reads 0x%03x, expected 0x%03x", n, d, rdata, entry));
+        end
+        if (dest_valid[n][d] != entry[0]) begin
+          fail($sformatf(
+               "router %0d exports request valid %0d for node %0d, expected %0d",
+               n,
+               dest_valid[n][d],
+               d,
+               entry[0]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequences
+
+  task automatic wait_delivered(input int limit);
+    int waited = 0;
+    while (delivered_count < packets.size() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (delivered_count < packets.size()) begin
+      fail($sformatf(
+           "%0d packets still outstanding after %0d cycles", packets.size() - delivered_count, limit
+           ));
+      if (errors <= 3) report_outstanding();
+    end
+  endtask
+
+  // One single-flit packet at a time
+  task automatic send_alone(input int src, input int dst, input int cls, input int kind);
+    void'(new_packet(src, dst, cls, kind, 1));
+    wait_delivered(200);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic run_zero_load();
+    int kind = tables == "escape" ? KindEscape : KindAdaptive;
+    int sent = 0;
+    if (test_name == "zero_load_express") kind = KindExpress;
+    for (int src = 0; src < Endpoints && errors < 20; src++) begin
+      for (int dst = 0; dst < Endpoints; dst++) begin
+        if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
+        send_alone(src, dst, is_tile(src) ? 0 : 1, kind);
+        sent++;
+      end
+      if (src % 8 == 7) $display("%s: %0d routes done", test_name, sent);
+    end
+    $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, sent, worst_margin);
+  endtask
+
+  // Routes whose straight line crosses a region
+  task automatic run_around_region();
+    int found = 0;
+    for (int src = 0; src < Endpoints; src++) begin
+      for (int dst = 0; dst < Endpoints; dst++) begin
+        int sn = endpoint_node[src];
+        int dn = endpoint_node[dst];
+        int x = node_x(CFG, sn);
+        bit crosses = 1'b0;
+        if (src == dst || x != node_x(CFG, dn) || (!is_tile(src) && !is_tile(dst))) continue;
+        for (int y = 0; y < int'(CFG.mesh_y); y++) begin
+          if (y > node_y(
+                  CFG, sn
+              ) && y < node_y(
+                  CFG, dn
+              ) || y < node_y(
+                  CFG, sn
+              ) && y > node_y(
+                  CFG, dn
+              )) begin
+            if (region_at(CFG, x, y) >= 0) crosses = 1'b1;
+          end
+        end
+        if (!crosses) continue;
+        found++;
+        send_alone(src, dst, is_tile(src) ? 0 : 1, KindAdaptive);
+        send_alone(src, dst, is_tile(src) ? 0 : 1, KindEscape);
+      end
+    end
+    if (found == 0) fail("no route in this configuration crosses a region");
+    $display("%s: %0d routes around regions, worst margin to 3h+4 is %0d cycles", test_name, found,
+             worst_margin);
+  endtask
+
+  // Block an adaptive link beside a region and expect a later packet to escape around it
+  task automatic run_corner_fallback();
+    int corner = -1;
+    int port = -1;
+    int target_node = -1;
+    int next_node;
+    int feeder;
+    cld_packet probe;
+    for (int c = 0; c < Nodes && corner < 0; c++) begin
+      if (!node_live(CFG, c) || cld_model_port_region(c) == 0) continue;
+      for (int p = 0; p < NumDirs && corner < 0; p++) begin
+        next_node = cld_model_neighbour(c, p);
+        feeder = cld_model_neighbour(c, (p + 2) % NumDirs);
+        if (next_node < 0 || feeder < 0 || !node_live(CFG, next_node) || !node_live(CFG, feeder))
+          continue;
+        for (int d = 0; d < Nodes && corner < 0; d++) begin
+          int escape_port = cld_model_escape_port(c, d);
+          if (!node_live(CFG, d) || d == c || cld_model_adaptive_mask(c, d) != 1 << p) continue;
+          if (escape_port == p || escape_port >= NumDirs) continue;
+          corner = c;
+          port = p;
+          target_node = d;
+        end
+      end
+    end
+    if (corner < 0) begin
+      fail("no region corner where the adaptive and escape ports differ");
+      return;
+    end
+    next_node = cld_model_neighbour(corner, port);
+    feeder = cld_model_neighbour(corner, (port + 2) % NumDirs);
+    $display("%s: corner router %0d, adaptive port %0d blocked at router %0d, probe to node %0d",
+             test_name, corner, port, next_node, target_node);
+
+    // Fill the adaptive channel towards the held tile
+    sink_hold[node_tile(CFG, next_node)] = 1'b1;
+    repeat (2) begin
+      void'(new_packet(node_tile(CFG, feeder), node_tile(CFG, next_node), 0, KindAdaptive, 5));
+    end
+    repeat (40) @(posedge clk);
+
+    // Send the probe, which may only take the escape port
+    probe = new_packet(node_tile(CFG, corner), node_tile(CFG, target_node), 0, KindAdaptive, 1);
+    repeat (200) begin
+      @(posedge clk);
+      if (probe.delivered) break;
+    end
+    if (!probe.delivered) fail("probe did not fall back to the escape port");
+    else
+      $display(
+          "%s: probe delivered in %0d cycles", test_name, probe.eject_cycle - probe.inject_cycle
+      );
+    sink_hold[node_tile(CFG, next_node)] = 1'b0;
+    wait_delivered(2000);
+  endtask
+
+  // Five-flit packets around a 2x2 block of routers, each turning once
+  task automatic run_ring();
+    int corner[4];
+    int base_x = -1;
+    int base_y = -1;
+    for (int y = 0; y + 1 < int'(CFG.mesh_y) && base_x < 0; y++) begin
+      for (int x = 0; x + 1 < int'(CFG.mesh_x) && base_x < 0; x++) begin
+        if (region_at(
+                CFG, x, y
+            ) < 0 && region_at(
+                CFG, x + 1, y
+            ) < 0 && region_at(
+                CFG, x, y + 1
+            ) < 0 && region_at(
+                CFG, x + 1, y + 1
+            ) < 0 && (x >= 5 && y >= 5 || CFG.mesh_x < 8)) begin
+          base_x = x;
+          base_y = y;
+        end
+      end
+    end
+    if (base_x < 0) begin
+      fail("no 2x2 block of live routers");
+      return;
+    end
+    corner[0] = base_y * CFG.mesh_x + base_x;
+    corner[1] = corner[0] + 1;
+    corner[2] = corner[0] + CFG.mesh_x + 1;
+    corner[3] = corner[0] + CFG.mesh_x;
+    $display("%s: ring of routers %0d, %0d, %0d, %0d", test_name, corner[0], corner[1], corner[2],
+             corner[3]);
+
+    // Hold the sinks while the packets pile up, then let them go
+    for (int k = 0; k < 4; k++) sink_hold[node_tile(CFG, corner[k])] = 1'b1;
+    repeat (8) begin
+      for (int k = 0; k < 4; k++) begin
+        void'(new_packet(node_tile(CFG, corner[k]), node_tile(CFG, corner[(k+2)%4]), 0,
+                         KindAdaptive, 5));
+      end
+    end
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < 4; k++) sink_hold[node_tile(CFG, corner[k])] = 1'b0;
+    wait_delivered(5000);
+    $display("%s: %0d packets delivered", test_name, delivered_count);
+  endtask
+
+  task automatic run_random();
+    int reported = 0;
+    traffic_mode = ModeRandom;
+    while (packets.size() < packet_limit && errors < 20) begin
+      @(posedge clk);
+      if (delivered_count >= reported + packet_limit / 4) begin
+        reported = delivered_count;
+        $display("%s: %0d of %0d packets delivered", test_name, delivered_count, packet_limit);
+      end
+    end
+    traffic_mode = ModeIdle;
+    wait_delivered(20000);
+    $display("%s: %0d packets delivered", test_name, delivered_count);
+  endtask
+
+  task automatic run_saturation();
+    real accepted;
+    traffic_mode = ModeSaturation;
+    window_start = cycle + warmup_cycles;
+    window_end   = window_start + run_cycles;
+    $display("%s: warming up for %0d cycles, measuring for %0d", test_name, warmup_cycles,
+             run_cycles);
+    while (cycle < window_end && errors < 20) @(posedge clk);
+    traffic_mode = ModeIdle;
+    accepted = real'(window_flits) / real'(Tiles) / real'(run_cycles);
+    $display("%s: accepted %.3f flit/node/cycle with %s tables (target %.3f)", test_name, accepted,
+             tables, target);
+    if (accepted < target) fail($sformatf("throughput %.3f below %.3f", accepted, target));
+    wait_delivered(50000);
+  endtask
+
+  task automatic run_express();
+    traffic_mode = ModeExpress;
+    repeat (run_cycles) begin
+      @(posedge clk);
+      if (cycle % 20000 == 0) begin
+        $display("%s: cycle %0d, %0d express packets, worst margin %0d", test_name, cycle,
+                 express_delivered, express_worst_margin);
+      end
+      if (errors >= 20) break;
+    end
+    traffic_mode = ModeIdle;
+    $display("%s: %0d express packets, worst margin to 3h+16 is %0d cycles", test_name,
+             express_delivered, express_worst_margin);
+    if (express_delivered == 0) fail("no express packet was delivered");
+    wait_delivered(100000);
+  endtask
+
+  // Drain, then report
+  task automatic finish_test();
+    int waited = 0;
+
+    // Keep freeing sink buffers so every credit can return
+    traffic_mode = ModeIdle;
+    ready = 100;
+    foreach (sink_hold[e]) sink_hold[e] = 1'b0;
+    cfg_req.drain <= 1'b1;
+    repeat (4) @(posedge clk);
+    while (waited < 500) begin
+      bit all_idle = 1'b1;
+      for (int n = 0; n < Nodes; n++) if (node_live(CFG, n) && !idle[n]) all_idle = 1'b0;
+      if (all_idle) break;
+      @(posedge clk);
+      waited++;
+    end
+    engine_on = 1'b0;
+    if (waited >= 500) begin
+      fail("mesh did not report idle after traffic");
+      for (int n = 0; n < Nodes; n++) begin
+        if (node_live(CFG, n) && !idle[n]) $display("  router %0d is not idle", n);
+      end
+    end
+    foreach (packets[i]) begin
+      if (!packets[i].delivered) begin
+        fail($sformatf(
+             "packet %0d from endpoint %0d to %0d never arrived", i, packets[i].src, packets[i].dst
+             ));
+      end
+    end
+    if (errors == 0) begin
+      $display("PASS %s (%s configuration, %0d packets, %0d cycles)", test_name, NAME,
+               packets.size(), cycle);
+      $finish;
+    end else begin
+      $display("FAIL %s (%s configuration, %0d errors)", test_name, NAME, errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+
+  initial begin
+    int status;
+    #2;
+    wait (enabled);
+    worst_margin = 1000;
+    express_worst_margin = 1000;
+    window_start = -1;
+    window_end = -1;
+
+    // Build the tables
+    if (cld_model_from_cfg(CFG) != 0) fail("model rejected the configuration");
+    if (graph == "") status = cld_model_graph_all_to_all();
+    else status = cld_model_graph_load(graph);
+    if (status <= 0) fail($sformatf("communication graph %s gave no flows", graph));
+    status = cld_model_build(tables == "escape" ? 0 : 1);
+    if (status != 0) fail($sformatf("model found %0d faults in its tables", status));
+    cld_model_report();
+
+    // Cross-check endpoint numbering against the package
+    if (cld_model_num_endpoints() != Endpoints) fail("model and package count endpoints apart");
+    for (int e = 0; e < Endpoints; e++) begin
+      endpoint_node[e] = cld_model_endpoint_node(e);
+      endpoint_port[e] = cld_model_endpoint_port(e);
+      if (e < Tiles && endpoint_node[e] != tile_node(CFG, e)) fail("tile numbering differs");
+      if (e >= Tiles && ap_index(CFG, endpoint_node[e], endpoint_port[e]) != e - Tiles) begin
+        fail($sformatf("access point %0d numbering differs", e - Tiles));
+      end
+    end
+    for (int f = 0; f < cld_model_graph_size(); f++) begin
+      flows_from[cld_model_flow_source(f)].push_back(f);
+    end
+
+    // Reset with idle inputs
+    for (int e = 0; e < Endpoints; e++) begin
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        credits[e][vc]   = VcDepth;
+        receiving[e][vc] = -1;
+      end
+    end
+    cfg_req = '0;
+    cfg_req.drain = 1'b1;
+    cfg_req.patience = PatienceWidth'(patience);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Load tables while drained, then open the network
+    load_tables();
+    if (errors > 0) finish_test();
+    cfg_req.drain <= 1'b0;
+    last_progress = cycle;
+    engine_on = 1'b1;
+    $display("%s: tables loaded, starting traffic at cycle %0d", test_name, cycle);
+
+    case (test_name)
+      "zero_load", "zero_load_express": run_zero_load();
+      "around_region": run_around_region();
+      "corner_fallback": run_corner_fallback();
+      "ring": run_ring();
+      "random": run_random();
+      "saturation": run_saturation();
+      "express": run_express();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  // Stop a run that never ends
+  initial begin
+    longint limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 3_000_000;
+    #3;
+    if (enabled) begin
+      wait (cycle >= limit);
+      fail($sformatf("watchdog expired after %0d cycles", limit));
+      $display("FAIL %s (%s configuration, watchdog)", test_name, NAME);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule

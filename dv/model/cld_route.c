@@ -1,0 +1,756 @@
+/* Caldera-NoC model routing tables */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "cld_model.h"
+
+#define BALANCE_PASSES 4
+
+static int built;
+static int adaptive_tables;
+static int root;
+static int extra_turns;
+static int label[CLD_MAX_NODES];
+static int escape[CLD_MAX_NODES][CLD_MAX_NODES];
+static int route_len[CLD_MAX_NODES][CLD_MAX_NODES];
+static int mask[CLD_MAX_NODES][CLD_MAX_NODES];
+static unsigned char valid[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_MAX_NODES];
+static int dropped;
+static double pair_load[CLD_MAX_NODES][CLD_NUM_DIRS];
+
+void cld_route_invalidate(void) { built = 0; }
+
+static int nodes(void) { return cld_model_num_nodes(); }
+
+static int live_neighbour(int node, int dir) {
+  int other = cld_model_neighbour(node, dir);
+  return cld_model_node_live(other) ? other : -1;
+}
+
+static int channel(int node, int dir) { return node * CLD_NUM_DIRS + dir; }
+
+/* Label every live router by its distance from the root */
+static void compute_labels(int start) {
+  int queue[CLD_MAX_NODES];
+  int head = 0;
+  int tail = 0;
+  for (int n = 0; n < nodes(); n++) label[n] = CLD_UNREACHABLE;
+  label[start] = 0;
+  queue[tail++] = start;
+  while (head < tail) {
+    int n = queue[head++];
+    for (int d = 0; d < CLD_NUM_DIRS; d++) {
+      int m = live_neighbour(n, d);
+      if (m >= 0 && label[m] == CLD_UNREACHABLE) {
+        label[m] = label[n] + 1;
+        queue[tail++] = m;
+      }
+    }
+  }
+}
+
+/* Sort live routers by label, ascending */
+static int sort_by_label(int *order) {
+  int count = 0;
+  for (int level = 0; level < 2 * CLD_MAX_NODES; level++)
+    for (int n = 0; n < nodes(); n++)
+      if (cld_model_node_live(n) && label[n] == level) order[count++] = n;
+  return count;
+}
+
+/*
+ * Build the escape tree towards one destination. A hop is "down" when it
+ * moves away from the root. Routes take up hops, then down hops, and a router
+ * with a down-only route always takes it, so a packet that arrived on a down
+ * hop never turns up again. This keeps the dependency graph acyclic.
+ */
+static void build_tree(int dest, double load[][CLD_NUM_DIRS]) {
+  int order[CLD_MAX_NODES];
+  int down[CLD_MAX_NODES];
+  int flow[CLD_MAX_NODES];
+  int count = sort_by_label(order);
+
+  /* Find down-only distances, deepest label first */
+  for (int n = 0; n < nodes(); n++) down[n] = CLD_UNREACHABLE;
+  down[dest] = 0;
+  for (int i = count - 1; i >= 0; i--) {
+    int n = order[i];
+    if (n == dest) continue;
+    for (int d = 0; d < CLD_NUM_DIRS; d++) {
+      int m = live_neighbour(n, d);
+      if (m >= 0 && label[m] > label[n] && down[m] + 1 < down[n]) down[n] = down[m] + 1;
+    }
+  }
+
+  /* Find route lengths, nearest the root first */
+  for (int n = 0; n < nodes(); n++) route_len[n][dest] = CLD_UNREACHABLE;
+  for (int i = 0; i < count; i++) {
+    int n = order[i];
+    if (down[n] < CLD_UNREACHABLE) {
+      route_len[n][dest] = down[n];
+      continue;
+    }
+    for (int d = 0; d < CLD_NUM_DIRS; d++) {
+      int m = live_neighbour(n, d);
+      if (m >= 0 && label[m] < label[n] && route_len[m][dest] + 1 < route_len[n][dest])
+        route_len[n][dest] = route_len[m][dest] + 1;
+    }
+  }
+
+  /* Pick next hops, longest routes first, on the least loaded link */
+  for (int n = 0; n < nodes(); n++) {
+    flow[n] = cld_model_node_live(n) ? 1 : 0;
+    escape[n][dest] = -1;
+  }
+  escape[dest][dest] = CLD_LOCAL;
+  for (int length = 2 * CLD_MAX_NODES; length > 0; length--) {
+    for (int i = 0; i < count; i++) {
+      int n = order[i];
+      int best = -1;
+      if (route_len[n][dest] != length) continue;
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        int m = live_neighbour(n, d);
+        int is_down;
+        if (m < 0) continue;
+        is_down = label[m] > label[n];
+        if (down[n] < CLD_UNREACHABLE ? !(is_down && down[m] == down[n] - 1)
+                                      : !(!is_down && route_len[m][dest] == length - 1))
+          continue;
+        if (best < 0 || load[n][d] < load[n][best]) best = d;
+      }
+      escape[n][dest] = best;
+      if (best >= 0) {
+        load[n][best] += flow[n];
+        flow[live_neighbour(n, best)] += flow[n];
+      }
+    }
+  }
+}
+
+/* Remove one destination's tree from the link loads */
+static void remove_tree(int dest, double load[][CLD_NUM_DIRS]) {
+  for (int n = 0; n < nodes(); n++) {
+    int hop = n;
+    if (!cld_model_node_live(n) || n == dest) continue;
+    for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
+      load[hop][escape[hop][dest]] -= 1;
+      hop = live_neighbour(hop, escape[hop][dest]);
+    }
+  }
+}
+
+/* Build and balance every tree for one root, and return the largest link load */
+static double build_escape(int start, long *hops) {
+  static double load[CLD_MAX_NODES][CLD_NUM_DIRS];
+  double worst = 0;
+  compute_labels(start);
+  memset(load, 0, sizeof load);
+  for (int pass = 0; pass < BALANCE_PASSES; pass++) {
+    for (int d = 0; d < nodes(); d++) {
+      if (!cld_model_node_live(d)) continue;
+      if (pass > 0) remove_tree(d, load);
+      build_tree(d, load);
+    }
+  }
+  *hops = 0;
+  for (int n = 0; n < nodes(); n++) {
+    for (int d = 0; d < CLD_NUM_DIRS; d++) {
+      pair_load[n][d] = load[n][d];
+      if (load[n][d] > worst) worst = load[n][d];
+    }
+    for (int d = 0; d < nodes(); d++)
+      if (cld_model_node_live(n) && cld_model_node_live(d)) *hops += route_len[n][d];
+  }
+  return worst;
+}
+
+/* Depth-first search over the dependency lists built so far */
+static int successors[CLD_NUM_CHANNELS][3];
+static int successor_count[CLD_NUM_CHANNELS];
+
+static int reaches(int from, int target) {
+  static unsigned char seen[CLD_NUM_CHANNELS];
+  int stack[CLD_NUM_CHANNELS];
+  int depth = 0;
+  memset(seen, 0, sizeof seen);
+  stack[depth++] = from;
+  seen[from] = 1;
+  while (depth > 0) {
+    int c = stack[--depth];
+    if (c == target) return 1;
+    for (int i = 0; i < successor_count[c]; i++) {
+      int t = successors[c][i];
+      if (!seen[t]) {
+        seen[t] = 1;
+        stack[depth++] = t;
+      }
+    }
+  }
+  return 0;
+}
+
+/* Add a dependency unless it closes a cycle */
+static int try_dependency(int from, int to) {
+  for (int i = 0; i < successor_count[from]; i++)
+    if (successors[from][i] == to) return 1;
+  if (successor_count[from] >= 3 || reaches(to, from)) return 0;
+  successors[from][successor_count[from]++] = to;
+  return 1;
+}
+
+/*
+ * Grow every destination tree one hop length at a time, across all
+ * destinations together, so short routes claim turns first. A router joins
+ * through the neighbour whose new turn keeps the dependency graph acyclic and
+ * whose link was least loaded in the previous pass. A router that finds no
+ * such turn retries next round on a longer route.
+ */
+static int build_greedy(double previous[][CLD_NUM_DIRS], long *hops) {
+  static double first_hop[CLD_MAX_NODES][CLD_NUM_DIRS];
+  int remaining = 0;
+  int stalled = 0;
+  memset(successor_count, 0, sizeof successor_count);
+  memset(first_hop, 0, sizeof first_hop);
+
+  /* Seed the turns up*-then-down* allows under the current labels */
+  for (int n = 0; n < nodes(); n++) {
+    for (int d = 0; d < CLD_NUM_DIRS; d++) {
+      int m = live_neighbour(n, d);
+      if (m < 0) continue;
+      for (int e = 0; e < CLD_NUM_DIRS; e++) {
+        int k = live_neighbour(m, e);
+        if (k < 0 || k == n || (label[m] > label[n] && label[k] < label[m])) continue;
+        successors[channel(n, d)][successor_count[channel(n, d)]++] = channel(m, e);
+      }
+    }
+  }
+  for (int n = 0; n < nodes(); n++) {
+    for (int d = 0; d < nodes(); d++) {
+      escape[n][d] = -1;
+      route_len[n][d] = CLD_UNREACHABLE;
+      if (!cld_model_node_live(n) || !cld_model_node_live(d)) continue;
+      if (n == d) {
+        escape[n][d] = CLD_LOCAL;
+        route_len[n][d] = 0;
+      } else {
+        remaining++;
+      }
+    }
+  }
+  for (int dest = 0; dest < nodes(); dest++) {
+    int left = 0;
+    if (!cld_model_node_live(dest)) continue;
+    for (int n = 0; n < nodes(); n++) left += cld_model_node_live(n) && n != dest;
+    stalled = 0;
+    for (int round = 1; left > 0; round++) {
+      int progress = 0;
+      for (int n = 0; n < nodes(); n++) {
+        int best = -1;
+        if (escape[n][dest] >= 0 || !cld_model_node_live(n)) continue;
+
+        /* Try candidates cheapest first */
+        int candidate[CLD_NUM_DIRS];
+        double cost[CLD_NUM_DIRS];
+        int count = 0;
+        for (int d = 0; d < CLD_NUM_DIRS; d++) {
+          int m = live_neighbour(n, d);
+          int slot;
+          double value;
+          if (m < 0 || route_len[m][dest] >= round) continue;
+          value = 1000.0 * route_len[m][dest] + previous[n][d] + 0.001 * first_hop[n][d];
+          for (slot = count; slot > 0 && cost[slot - 1] > value; slot--) {
+            candidate[slot] = candidate[slot - 1];
+            cost[slot] = cost[slot - 1];
+          }
+          candidate[slot] = d;
+          cost[slot] = value;
+          count++;
+        }
+        for (int i = 0; i < count && best < 0; i++) {
+          int m = live_neighbour(n, candidate[i]);
+          if (m == dest || try_dependency(channel(n, candidate[i]), channel(m, escape[m][dest])))
+            best = candidate[i];
+        }
+        if (best < 0) continue;
+        escape[n][dest] = best;
+        route_len[n][dest] = route_len[live_neighbour(n, best)][dest] + 1;
+        first_hop[n][best] += 1;
+        remaining--;
+        left--;
+        progress++;
+      }
+      stalled = progress ? 0 : stalled + 1;
+      if (stalled > CLD_MAX_NODES) break;
+    }
+  }
+  if (remaining > 0) return 0;
+  *hops = 0;
+  for (int n = 0; n < nodes(); n++)
+    for (int d = 0; d < nodes(); d++)
+      if (cld_model_node_live(n) && cld_model_node_live(d)) *hops += route_len[n][d];
+  return 1;
+}
+
+/* Count uniform tile pairs on every link of the current escape routes */
+static double measure_load(void) {
+  double worst = 0;
+  memset(pair_load, 0, sizeof pair_load);
+  for (int s = 0; s < nodes(); s++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      int hop = s;
+      if (!cld_model_node_live(s) || !cld_model_node_live(dest)) continue;
+      for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
+        pair_load[hop][escape[hop][dest]] += 1;
+        hop = live_neighbour(hop, escape[hop][dest]);
+      }
+    }
+  }
+  for (int n = 0; n < nodes(); n++)
+    for (int d = 0; d < CLD_NUM_DIRS; d++)
+      if (pair_load[n][d] > worst) worst = pair_load[n][d];
+  return worst;
+}
+
+/*
+ * Grow the routes again with extra turns and keep the lightest pass. Returns 1
+ * if that pass beats the given load, leaving its routes in place.
+ */
+static int rebalance(double limit) {
+  static double previous[CLD_MAX_NODES][CLD_NUM_DIRS];
+  static int kept_escape[CLD_MAX_NODES][CLD_MAX_NODES];
+  static int kept_len[CLD_MAX_NODES][CLD_MAX_NODES];
+  double kept_load = -1;
+  long hops;
+
+  memset(previous, 0, sizeof previous);
+  compute_labels(root);
+  for (int pass = 0; pass < BALANCE_PASSES; pass++) {
+    double worst;
+    if (!build_greedy(previous, &hops)) break;
+    worst = measure_load();
+    if (kept_load < 0 || worst < kept_load) {
+      kept_load = worst;
+      memcpy(kept_escape, escape, sizeof escape);
+      memcpy(kept_len, route_len, sizeof route_len);
+    }
+    for (int n = 0; n < nodes(); n++)
+      for (int d = 0; d < CLD_NUM_DIRS; d++)
+        previous[n][d] = 0.5 * previous[n][d] + pair_load[n][d];
+  }
+  if (kept_load < 0 || kept_load >= limit) return 0;
+  memcpy(escape, kept_escape, sizeof escape);
+  memcpy(route_len, kept_len, sizeof route_len);
+  measure_load();
+  return 1;
+}
+
+/* Add the routers a class can reach towards dest from one source */
+static void close_over(int cls, int source, int dest) {
+  int stack[CLD_MAX_NODES];
+  int depth = 0;
+  if (valid[cls][source][dest]) return;
+  valid[cls][source][dest] = 1;
+  stack[depth++] = source;
+  while (depth > 0) {
+    int n = stack[--depth];
+    int ports;
+    if (n == dest) continue;
+    ports = mask[n][dest];
+    if (escape[n][dest] >= 0 && escape[n][dest] < CLD_NUM_DIRS) ports |= 1 << escape[n][dest];
+    for (int d = 0; d < CLD_NUM_DIRS; d++) {
+      int m;
+      if (!(ports >> d & 1)) continue;
+      m = live_neighbour(n, d);
+      if (m >= 0 && !valid[cls][m][dest]) {
+        valid[cls][m][dest] = 1;
+        stack[depth++] = m;
+      }
+    }
+  }
+}
+
+int cld_model_build(int adaptive) {
+  static unsigned char on_path[CLD_MAX_NODES][CLD_MAX_NODES];
+  double best_load = -1;
+  long best_hops = 0;
+  int best_root = -1;
+  int flows = cld_model_graph_size();
+
+  /* Choose the root with the best balanced escape routes */
+  for (int start = 0; start < nodes(); start++) {
+    long hops;
+    double worst;
+    if (!cld_model_node_live(start)) continue;
+    worst = build_escape(start, &hops);
+    if (best_root < 0 || worst < best_load || (worst == best_load && hops < best_hops)) {
+      best_root = start;
+      best_load = worst;
+      best_hops = hops;
+    }
+  }
+  if (best_root < 0) return 1;
+
+  /* Keep the rebalanced routes if they are lighter */
+  root = best_root;
+  extra_turns = rebalance(best_load);
+  if (!extra_turns) build_escape(root, &best_hops);
+
+  /* Mark routers on a shortest path of some flow */
+  memset(on_path, 0, sizeof on_path);
+  for (int f = 0; f < flows; f++) {
+    const cld_flow_t *flow = cld_model_graph_flow(f);
+    int total = cld_model_shortest(flow->src_node, flow->dst_node);
+    for (int n = 0; n < nodes(); n++)
+      if (cld_model_node_live(n) && cld_model_shortest(flow->src_node, n) +
+                                            cld_model_shortest(n, flow->dst_node) ==
+                                        total)
+        on_path[n][flow->dst_node] = 1;
+  }
+
+  /* Allow every shortest-path port on those routers */
+  adaptive_tables = adaptive;
+  memset(mask, 0, sizeof mask);
+  for (int n = 0; adaptive && n < nodes(); n++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      if (!on_path[n][dest] || n == dest) continue;
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        int m = live_neighbour(n, d);
+        if (m >= 0 && cld_model_shortest(m, dest) == cld_model_shortest(n, dest) - 1)
+          mask[n][dest] |= 1 << d;
+      }
+    }
+  }
+
+  /* Validate the closure of each class */
+  memset(valid, 0, sizeof valid);
+  for (int f = 0; f < flows; f++) {
+    const cld_flow_t *flow = cld_model_graph_flow(f);
+    close_over(flow->cls, flow->src_node, flow->dst_node);
+  }
+
+  /* Drop mask ports whose neighbour lacks an entry */
+  dropped = 0;
+  for (int n = 0; n < nodes(); n++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        int m = live_neighbour(n, d);
+        if (!(mask[n][dest] >> d & 1)) continue;
+        for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+          if (valid[c][n][dest] && !valid[c][m][dest]) {
+            mask[n][dest] &= ~(1 << d);
+            dropped++;
+            break;
+          }
+        }
+      }
+    }
+  }
+
+  built = 1;
+  return cld_model_check();
+}
+
+/* Depth-first search for a cycle among channel dependencies */
+static int has_cycle(unsigned char edge[][CLD_NUM_CHANNELS], int count) {
+  unsigned char colour[CLD_NUM_CHANNELS];
+  int stack[CLD_NUM_CHANNELS];
+  int next[CLD_NUM_CHANNELS];
+  memset(colour, 0, sizeof colour);
+  for (int start = 0; start < count; start++) {
+    int depth = 0;
+    if (colour[start]) continue;
+    stack[depth] = start;
+    next[depth] = 0;
+    colour[start] = 1;
+    depth++;
+    while (depth > 0) {
+      int c = stack[depth - 1];
+      if (next[depth - 1] >= count) {
+        colour[c] = 2;
+        depth--;
+        continue;
+      }
+      int t = next[depth - 1]++;
+      if (!edge[c][t]) continue;
+      if (colour[t] == 1) return 1;
+      if (colour[t] == 0) {
+        colour[t] = 1;
+        stack[depth] = t;
+        next[depth] = 0;
+        depth++;
+      }
+    }
+  }
+  return 0;
+}
+
+/* Add the escape dependencies from router n towards dest */
+static void add_dependency(unsigned char edge[][CLD_NUM_CHANNELS], int n, int dest) {
+  int m, out;
+  if (n == dest) return;
+  m = live_neighbour(n, escape[n][dest]);
+  if (m < 0 || m == dest || escape[m][dest] < 0 || escape[m][dest] >= CLD_NUM_DIRS) return;
+  out = channel(n, escape[n][dest]);
+  edge[out][channel(m, escape[m][dest])] = 1;
+}
+
+int cld_model_check(void) {
+  static unsigned char edge[CLD_NUM_CHANNELS][CLD_NUM_CHANNELS];
+  int errors = 0;
+  int channels = nodes() * CLD_NUM_DIRS;
+  int flows = cld_model_graph_size();
+
+  if (!built) {
+    fprintf(stderr, "cld_model: tables not built\n");
+    return 1;
+  }
+
+  /* Check every valid entry reaches its destination on escape */
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    for (int n = 0; n < nodes(); n++) {
+      for (int dest = 0; dest < nodes(); dest++) {
+        int hop = n;
+        int steps = 0;
+        if (!valid[c][n][dest]) continue;
+        while (hop != dest && steps <= nodes()) {
+          int port = escape[hop][dest];
+          int m = port >= 0 && port < CLD_NUM_DIRS ? live_neighbour(hop, port) : -1;
+          if (m < 0 || !valid[c][m][dest]) break;
+          hop = m;
+          steps++;
+        }
+        if (hop != dest) {
+          fprintf(stderr, "cld_model: class %d from node %d cannot reach node %d\n", c, n, dest);
+          errors++;
+        }
+      }
+    }
+  }
+
+  /* Check adaptive ports lead to valid entries */
+  for (int n = 0; n < nodes(); n++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        int m = live_neighbour(n, d);
+        if (!(mask[n][dest] >> d & 1)) continue;
+        for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+          if (m < 0 || (valid[c][n][dest] && !valid[c][m][dest])) {
+            fprintf(stderr, "cld_model: adaptive port %d at node %d to node %d has no entry\n", d,
+                    n, dest);
+            errors++;
+          }
+        }
+      }
+    }
+  }
+
+  /* Check every flow source holds an entry */
+  for (int f = 0; f < flows; f++) {
+    const cld_flow_t *flow = cld_model_graph_flow(f);
+    if (!valid[flow->cls][flow->src_node][flow->dst_node]) {
+      fprintf(stderr, "cld_model: flow %d has no entry at its source\n", f);
+      errors++;
+    }
+  }
+
+  /* Check escape dependencies of each class over its closure */
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    memset(edge, 0, sizeof edge);
+    for (int n = 0; n < nodes(); n++)
+      for (int dest = 0; dest < nodes(); dest++)
+        if (valid[c][n][dest]) add_dependency(edge, n, dest);
+    if (has_cycle(edge, channels)) {
+      fprintf(stderr, "cld_model: escape dependency cycle in class %d\n", c);
+      errors++;
+    }
+  }
+
+  /* Check express dependencies, which follow escape routes from the sources */
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    memset(edge, 0, sizeof edge);
+    for (int f = 0; f < flows; f++) {
+      const cld_flow_t *flow = cld_model_graph_flow(f);
+      int hop = flow->src_node;
+      if (flow->cls != c) continue;
+      for (int step = 0; step < nodes() && hop != flow->dst_node; step++) {
+        add_dependency(edge, hop, flow->dst_node);
+        hop = live_neighbour(hop, escape[hop][flow->dst_node]);
+        if (hop < 0) break;
+      }
+    }
+    if (has_cycle(edge, channels)) {
+      fprintf(stderr, "cld_model: express dependency cycle in class %d\n", c);
+      errors++;
+    }
+  }
+
+  return errors;
+}
+
+int cld_model_table_entry(int router, int dest) {
+  int entry = 0;
+  int port;
+  if (!built || router < 0 || dest < 0 || router >= nodes() || dest >= nodes()) return 0;
+  port = escape[router][dest] < 0 ? 0 : escape[router][dest];
+  if (valid[CLD_CLASS_REQ][router][dest])
+    entry |= CLD_ENTRY_REQ_VALID | port << CLD_ENTRY_REQ_PORT_SHIFT;
+  if (valid[CLD_CLASS_RSP][router][dest])
+    entry |= CLD_ENTRY_RSP_VALID | port << CLD_ENTRY_RSP_PORT_SHIFT;
+  return entry | mask[router][dest] << CLD_ENTRY_MASK_SHIFT;
+}
+
+int cld_model_entry_valid(int router, int dest, int cls) {
+  if (!built || router < 0 || dest < 0 || router >= nodes() || dest >= nodes()) return 0;
+  if (cls < 0 || cls >= CLD_NUM_CLASSES) return 0;
+  return valid[cls][router][dest];
+}
+
+int cld_model_escape_port(int router, int dest) {
+  if (!built || router < 0 || dest < 0 || router >= nodes() || dest >= nodes()) return -1;
+  return escape[router][dest];
+}
+
+int cld_model_adaptive_mask(int router, int dest) {
+  if (!built || router < 0 || dest < 0 || router >= nodes() || dest >= nodes()) return 0;
+  return mask[router][dest];
+}
+
+int cld_model_escape_root(void) { return built ? root : -1; }
+
+int cld_model_mask_ports_dropped(void) { return dropped; }
+
+int cld_model_route_length(int src_node, int dst_node) {
+  if (!built || !cld_model_node_live(src_node) || !cld_model_node_live(dst_node)) return -1;
+  return route_len[src_node][dst_node];
+}
+
+int cld_model_route_node(int src_node, int dst_node, int hop) {
+  int node = src_node;
+  if (cld_model_route_length(src_node, dst_node) < hop || hop < 0) return -1;
+  for (int step = 0; step < hop; step++) node = live_neighbour(node, escape[node][dst_node]);
+  return node;
+}
+
+int cld_model_hops(int src_node, int src_port, int dst_node, int dst_port) {
+  if (cld_model_endpoint_index(src_node, src_port) < 0) return -1;
+  if (cld_model_endpoint_index(dst_node, dst_port) < 0) return -1;
+  return cld_model_route_length(src_node, dst_node);
+}
+
+/* Count shortest paths the tables admit, starting on an adaptive channel */
+double cld_model_adaptiveness(void) {
+  static double admitted[CLD_MAX_NODES][CLD_MAX_NODES];
+  double sum = 0;
+  int counted = 0;
+  int flows = cld_model_graph_size();
+  if (!built) return 0;
+  for (int dest = 0; dest < nodes(); dest++) {
+    if (!cld_model_node_live(dest)) continue;
+    for (int length = 0; length < 2 * CLD_MAX_NODES; length++) {
+      for (int n = 0; n < nodes(); n++) {
+        double count = 0;
+        int port = escape[n][dest];
+        if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
+        if (n == dest) {
+          admitted[n][dest] = 1;
+          continue;
+        }
+        for (int d = 0; d < CLD_NUM_DIRS; d++)
+          if (mask[n][dest] >> d & 1) count += admitted[live_neighbour(n, d)][dest];
+        if (port >= 0 && port < CLD_NUM_DIRS && !(mask[n][dest] >> port & 1) &&
+            route_len[n][dest] == length)
+          count += 1;
+        admitted[n][dest] = count;
+      }
+    }
+  }
+  for (int f = 0; f < flows; f++) {
+    const cld_flow_t *flow = cld_model_graph_flow(f);
+    int paths = cld_model_shortest_paths(flow->src_node, flow->dst_node);
+    if (flow->src_node == flow->dst_node || paths == 0) continue;
+    sum += admitted[flow->src_node][flow->dst_node] / paths;
+    counted++;
+  }
+  return counted ? sum / counted : 1.0;
+}
+
+/* Escape load of a link per flit/node/cycle of uniform tile traffic */
+double cld_model_link_load(int node, int dir) {
+  int tiles = cld_model_num_tiles();
+  if (!built || node < 0 || node >= nodes() || dir < 0 || dir >= CLD_NUM_DIRS || tiles < 2)
+    return 0;
+  return pair_load[node][dir] / (tiles - 1);
+}
+
+double cld_model_max_link_load(void) {
+  double worst = 0;
+  for (int n = 0; n < nodes(); n++)
+    for (int d = 0; d < CLD_NUM_DIRS; d++)
+      if (cld_model_link_load(n, d) > worst) worst = cld_model_link_load(n, d);
+  return worst;
+}
+
+/* Uniform tile throughput at which the busiest escape link is full */
+double cld_model_escape_saturation(void) {
+  double worst = cld_model_max_link_load();
+  return worst > 1.0 ? 1.0 / worst : 1.0;
+}
+
+void cld_model_report(void) {
+  static const char names[] = "NESW";
+  long hops = 0;
+  long shortest = 0;
+  int pairs = 0;
+  double worst = cld_model_max_link_load();
+  int mesh_x = cld_model_mesh_x();
+
+  if (!built) {
+    printf("cld_model: tables not built\n");
+    return;
+  }
+
+  /* Route lengths */
+  for (int s = 0; s < nodes(); s++) {
+    for (int d = 0; d < nodes(); d++) {
+      if (s == d || !cld_model_node_live(s) || !cld_model_node_live(d)) continue;
+      hops += route_len[s][d];
+      shortest += cld_model_shortest(s, d);
+      pairs++;
+    }
+  }
+  printf("cld_model: %dx%d mesh, %d tiles, %d access points, %d flows, %s tables\n", mesh_x,
+         cld_model_mesh_y(), cld_model_num_tiles(), cld_model_num_aps(), cld_model_graph_size(),
+         adaptive_tables ? "adaptive" : "escape-only");
+  printf("cld_model: escape routes up*/down* from root (%d,%d)%s\n", root % mesh_x, root / mesh_x,
+         extra_turns ? ", rebalanced with extra turns" : "");
+  printf("cld_model: mean escape route %.3f hops, mean shortest %.3f hops\n",
+         pairs ? (double)hops / pairs : 0.0, pairs ? (double)shortest / pairs : 0.0);
+  printf("cld_model: degree of adaptiveness %.3f, mask ports dropped %d\n", cld_model_adaptiveness(),
+         dropped);
+  printf("cld_model: busiest escape link load %.3f, escape-only bound %.3f flit/node/cycle\n", worst,
+         cld_model_escape_saturation());
+
+  /* Horizontal cuts */
+  for (int y = 0; y + 1 < cld_model_mesh_y(); y++) {
+    double up = 0, down = 0;
+    int links = 0;
+    for (int x = 0; x < mesh_x; x++) {
+      int n = y * mesh_x + x;
+      if (live_neighbour(n, CLD_NORTH) < 0 || !cld_model_node_live(n)) continue;
+      links++;
+      if (cld_model_link_load(n, CLD_NORTH) > up) up = cld_model_link_load(n, CLD_NORTH);
+      if (cld_model_link_load(n + mesh_x, CLD_SOUTH) > down)
+        down = cld_model_link_load(n + mesh_x, CLD_SOUTH);
+    }
+    printf("cld_model: cut between rows %d and %d, %d links, busiest north %.3f, south %.3f\n", y,
+           y + 1, links, up, down);
+  }
+
+  /* Busiest links */
+  for (int n = 0; n < nodes(); n++)
+    for (int d = 0; d < CLD_NUM_DIRS; d++)
+      if (cld_model_link_load(n, d) >= 0.9 * worst && worst > 0)
+        printf("cld_model: link (%d,%d) %c load %.3f\n", n % mesh_x, n / mesh_x, names[d],
+               cld_model_link_load(n, d));
+}
