@@ -1,0 +1,1660 @@
+// Router unit testbench
+
+module cld_router_tb;
+  import cld_pkg::*;
+
+  localparam cld_cfg_t CFG = CldDefaultCfg;
+  localparam int MaxPackets = 1 << 16;
+  localparam int StallLimit = 3000;
+  localparam longint CycleLimit = 400000;
+  localparam int HopLatency = 3;
+  localparam int CreditDelay = 2;
+  localparam int ErrorLimit = 20;
+  localparam int HistoryDepth = 8;
+
+  typedef struct {
+    int in_port;
+    cld_vc_t vc;
+    cld_endpoint_t dst;
+    int length;
+    longint ready_at;
+    longint head_in;
+    longint head_out;
+    bit sink;
+    bit reported;
+    bit done;
+    int out_port;
+    cld_vc_t out_vc;
+    int flits_out;
+  } packet_t;
+
+  typedef struct {
+    bit write;
+    int node;
+    int offset;
+    logic [RegWidth-1:0] wdata;
+  } cfg_access_t;
+
+  typedef struct {
+    longint  due;
+    cld_vc_t vc;
+  } credit_return_t;
+
+  typedef struct {
+    longint in_sent;
+    longint in_credit;
+    longint out_flits;
+    longint out_credit;
+  } history_t;
+
+  // Clock, reset and straps
+
+  logic clk;
+  logic rst_n;
+  cld_node_t node_id;
+  logic [NumPorts-1:0] present;
+  logic [NumPorts-1:0] region;
+
+  initial begin
+    clk = 1'b0;
+    forever #1040 clk = ~clk;
+  end
+
+  // Device under test
+
+  cld_flit_t [NumPorts-1:0] in_flit;
+  cld_credit_t [NumPorts-1:0] in_credit;
+  cld_flit_t [NumPorts-1:0] out_flit;
+  cld_credit_t [NumPorts-1:0] out_credit;
+  cld_cfgbus_req_t cfg_req;
+  cld_cfgbus_rsp_t cfg_rsp;
+  logic [MaxNodes-1:0] dest_valid;
+  logic idle;
+  cld_route_err_t route_err;
+
+  cld_router #(
+      .CFG(CFG),
+      .flit_t(cld_flit_t),
+      .credit_t(cld_credit_t)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .node_id_i(node_id),
+      .port_present_i(present),
+      .port_region_i(region),
+      .in_flit_i(in_flit),
+      .in_credit_o(in_credit),
+      .out_flit_o(out_flit),
+      .out_credit_i(out_credit),
+      .cfg_req_i(cfg_req),
+      .cfg_rsp_o(cfg_rsp),
+      .dest_valid_o(dest_valid),
+      .idle_o(idle),
+      .route_err_o(route_err)
+  );
+
+  // Testbench state
+
+  string test_name;
+  int errors;
+  longint cycle;
+  longint last_progress;
+  logic [31:0] rng;
+
+  packet_t packets[MaxPackets];
+  int packet_count;
+  int first_live_id;
+  int done_count;
+  int sunk_count;
+
+  int pending[NumPorts][$];
+  int current[NumPorts][NumVcs];
+  int next_flit[NumPorts][NumVcs];
+  int send_credit[NumPorts][NumVcs];
+  int last_vc[NumPorts];
+  int send_rate;
+
+  int outstanding[NumPorts][NumVcs];
+  longint empty_since[NumPorts][NumVcs];
+  bit hold[NumPorts][NumVcs];
+  credit_return_t credit_queue[NumPorts][$];
+  int open_packet[NumPorts][NumVcs];
+  int extra_delay_max;
+  int extra_delay_percent;
+  longint port_flits[NumPorts];
+  longint vc_flits[NumPorts][NumVcs];
+
+  cld_table_entry_t tables[MaxNodes][MaxNodes];
+  cfg_access_t cfg_queue[$];
+  cld_cfgbus_rsp_t cfg_expect[4];
+  bit cfg_expect_valid[4];
+  longint last_own_write;
+  logic drain;
+  logic [PatienceWidth-1:0] patience;
+
+  int sink_queue[$];
+  longint cum_in_sent;
+  longint cum_in_credit;
+  longint cum_out_flits;
+  longint cum_out_credit;
+  history_t history[HistoryDepth];
+  bit exact_latency[NumVcs];
+  bit check_lowest_port;
+  bit exact_report;
+  bit trace;
+  bit noise;
+  int repeats[string];
+  logic [NumVcs-1:0] vc_mask;
+  logic [NumPorts-1:0] port_mask;
+  longint reset_released_at;
+  longint reset_started_at;
+
+  // Report and stop
+
+  function automatic void fail(string message);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, message);
+    if (errors >= ErrorLimit) begin
+      $display("FAIL %s: %0d errors, stopped early", test_name, errors);
+      $fatal(1);
+    end
+  endfunction
+
+  // Count repeats of one kind of failure after reporting the first
+  function automatic void fail_once(string kind, string message);
+    if (!repeats.exists(kind)) begin
+      repeats[kind] = 0;
+      fail(message);
+    end else begin
+      repeats[kind]++;
+    end
+  endfunction
+
+  // Seeded generator
+
+  function automatic int unsigned next_random();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic int pick(int count);
+    return (count <= 1) ? 0 : int'(next_random() % count);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return pick(100) < percent;
+  endfunction
+
+  // Port and class functions
+
+  function automatic bit is_link_port(int port);
+    return port < NumDirs && present[port] && !region[port];
+  endfunction
+
+  function automatic bit reads_own_table(int port);
+    return port == PortLocal || (port < NumDirs && region[port]);
+  endfunction
+
+  function automatic bit rsp_class(cld_vc_t vc);
+    return vc >= VcRspEscape;
+  endfunction
+
+  function automatic int vc_kind(cld_vc_t vc);
+    return vc % 3;
+  endfunction
+
+  function automatic cld_vc_t class_vc(bit response, int kind);
+    return cld_vc_t'((response ? 3 : 0) + kind);
+  endfunction
+
+  function automatic bit entry_valid(cld_table_entry_t entry, bit response);
+    return response ? entry.rsp_valid : entry.req_valid;
+  endfunction
+
+  function automatic int entry_escape(cld_table_entry_t entry, bit response);
+    return response ? int'(entry.rsp_escape) : int'(entry.req_escape);
+  endfunction
+
+  function automatic bit is_ejection(int port);
+    return port == PortLocal || (port < NumDirs && present[port] && region[port]);
+  endfunction
+
+  // Return 1 when the packet must be sunk at this router
+  function automatic bit unroutable_here(cld_endpoint_t dst, cld_vc_t vc);
+    cld_table_entry_t entry;
+    bit response;
+    int escape;
+    response = rsp_class(vc);
+    if (dst.node == node_id) return !is_ejection(int'(dst.port));
+    entry = tables[node_id][dst.node];
+    if (!entry_valid(entry, response)) return 1'b1;
+    escape = entry_escape(entry, response);
+    if (!is_link_port(escape)) return 1'b1;
+    for (int d = 0; d < NumDirs; d++) begin
+      if (entry.adaptive[d] && !is_link_port(d)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Ports a packet may leave through at this router
+  function automatic logic [NumPorts-1:0] exits_here(cld_endpoint_t dst, cld_vc_t vc);
+    cld_table_entry_t entry;
+    logic [NumPorts-1:0] exits;
+    if (dst.node == node_id) return NumPorts'(1) << dst.port;
+    entry = tables[node_id][dst.node];
+    exits = NumPorts'(1) << entry_escape(entry, rsp_class(vc));
+    if (vc_kind(vc) == 1) exits |= {1'b0, entry.adaptive};
+    return exits;
+  endfunction
+
+  // Route that the upstream router computes for this router
+  function automatic cld_route_t upstream_route(cld_endpoint_t dst, cld_vc_t vc);
+    cld_route_t route;
+    cld_table_entry_t entry;
+    bit response;
+    response = rsp_class(vc);
+    if (dst.node == node_id) begin
+      route.unroutable = 1'b0;
+      route.adaptive = '0;
+      route.escape = dst.port;
+      return route;
+    end
+    entry = tables[node_id][dst.node];
+    route.unroutable = !entry_valid(entry, response);
+    route.adaptive = entry.adaptive;
+    route.escape = cld_port_t'(entry_escape(entry, response));
+    return route;
+  endfunction
+
+  // Flit payloads
+
+  function automatic logic [31:0] mix(int id, int index, int word);
+    logic [31:0] value;
+    value = 32'h9e37_79b9 * (id * 16 + index + 1) + 32'h7f4a_7c15 * (word + 1);
+    value ^= value >> 15;
+    value *= 32'h2c1b_3c6d;
+    value ^= value >> 12;
+    return value;
+  endfunction
+
+  function automatic logic [FlitWidth-1:0] make_payload(int id, int index, cld_endpoint_t dst);
+    logic [FlitWidth-1:0] payload;
+    for (int word = 0; word < FlitWidth / 32; word++) payload[word*32+:32] = mix(id, index, word);
+    payload[63:32] = id;
+    payload[71:64] = index;
+    if (index == 0) payload[EndpointWidth-1:0] = dst;
+    return payload;
+  endfunction
+
+  // Clear the testbench side of every link
+
+  task automatic clear_links();
+    for (int p = 0; p < NumPorts; p++) begin
+      pending[p].delete();
+      credit_queue[p].delete();
+      last_vc[p] = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        current[p][v] = -1;
+        next_flit[p][v] = 0;
+        send_credit[p][v] = VcDepth;
+        outstanding[p][v] = 0;
+        empty_since[p][v] = 0;
+        open_packet[p][v] = -1;
+      end
+    end
+    cfg_queue.delete();
+    sink_queue.delete();
+    for (int i = 0; i < 4; i++) cfg_expect_valid[i] = 1'b0;
+    first_live_id = packet_count;
+    done_count = 0;
+    sunk_count = 0;
+    cum_in_sent = 0;
+    cum_in_credit = 0;
+    cum_out_flits = 0;
+    cum_out_credit = 0;
+    for (int i = 0; i < HistoryDepth; i++) history[i] = '{0, 0, 0, 0};
+    for (int n = 0; n < MaxNodes; n++) begin
+      for (int d = 0; d < MaxNodes; d++) tables[n][d] = '0;
+    end
+  endtask
+
+  // Check the outputs stay quiet in reset
+
+  task automatic check_reset_outputs();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (out_flit[p].valid === 1'b1) fail($sformatf("output %0d sends a flit in reset", p));
+      if (in_credit[p].valid === 1'b1) fail($sformatf("input %0d returns a credit in reset", p));
+    end
+    if (route_err.valid === 1'b1) fail("route error reported in reset");
+    if (cfg_rsp.ack === 1'b1) fail("configuration response in reset");
+  endtask
+
+  // Check one flit on an output link
+
+  task automatic check_head(int port, cld_flit_t flit, int id, longint now);
+    packet_t packet;
+    cld_table_entry_t entry;
+    cld_route_t expected;
+    logic [NumPorts-1:0] exits;
+    int kind;
+    int escape;
+    int lowest;
+    int next_node;
+    bit response;
+    packet = packets[id];
+    kind = vc_kind(packet.vc);
+    response = rsp_class(packet.vc);
+    exits = exits_here(packet.dst, packet.vc);
+
+    // Check the class and the output VC kind
+    if (rsp_class(flit.vc) != response)
+      fail($sformatf("packet %0d changed class from VC %0d to VC %0d", id, packet.vc, flit.vc));
+    if (packet.dst.node == node_id) escape = packet.dst.port;
+    else escape = entry_escape(tables[node_id][packet.dst.node], response);
+    case (kind)
+      0, 2: begin
+        if (flit.vc != packet.vc || port != escape)
+          fail($sformatf(
+               "packet %0d on VC %0d left on port %0d VC %0d, expected port %0d VC %0d",
+               id,
+               packet.vc,
+               port,
+               flit.vc,
+               escape,
+               packet.vc
+               ));
+      end
+      default: begin
+        if (!((flit.vc == packet.vc && exits[port]) || (flit.vc == class_vc(
+                response, 0
+            ) && port == escape)))
+          fail($sformatf(
+               "adaptive packet %0d left on port %0d VC %0d, allowed ports %b or escape port %0d",
+               id,
+               port,
+               flit.vc,
+               exits,
+               escape
+               ));
+      end
+    endcase
+
+    // Check the lowest-numbered adaptive port at zero load
+    if (check_lowest_port && kind == 1) begin
+      lowest = escape;
+      if (packet.dst.node != node_id) begin
+        entry = tables[node_id][packet.dst.node];
+        for (int d = NumDirs - 1; d >= 0; d--) if (entry.adaptive[d]) lowest = d;
+        if (entry.adaptive == '0) begin
+          if (port != escape || flit.vc != class_vc(response, 0))
+            fail($sformatf("packet %0d with empty mask did not take escape at once", id));
+        end else if (port != lowest || flit.vc != packet.vc) begin
+          fail($sformatf(
+               "packet %0d at zero load left on port %0d VC %0d, expected adaptive port %0d",
+               id,
+               port,
+               flit.vc,
+               lowest
+               ));
+        end
+      end else if (flit.vc != packet.vc) begin
+        fail($sformatf("packet %0d at zero load did not eject on its adaptive VC", id));
+      end
+    end
+
+    // Check an adaptive VC on a router link starts empty
+    if (vc_kind(flit.vc) == 1 && is_link_port(port)) begin
+      if (outstanding[port][flit.vc] != 1 || empty_since[port][flit.vc] > now - 2)
+        fail($sformatf(
+             "packet %0d granted adaptive VC %0d of port %0d with %0d flits downstream",
+             id,
+             flit.vc,
+             port,
+             outstanding[port][flit.vc] - 1
+             ));
+    end
+
+    // Check the next-hop route
+    expected = '0;
+    if (is_link_port(port)) begin
+      next_node = neighbour(CFG, int'(node_id), port);
+      if (next_node == int'(packet.dst.node)) begin
+        expected.escape = packet.dst.port;
+      end else begin
+        entry = tables[next_node][packet.dst.node];
+        expected.unroutable = !entry_valid(entry, response);
+        expected.adaptive = entry.adaptive;
+        expected.escape = cld_port_t'(entry_escape(entry, response));
+      end
+      if (expected.unroutable ? !flit.route.unroutable : flit.route != expected)
+        fail($sformatf(
+             "packet %0d to node %0d on port %0d carries route %h, expected %h",
+             id,
+             packet.dst.node,
+             port,
+             flit.route,
+             expected
+             ));
+    end else if (flit.route != '0) begin
+      fail_once("ejection route", $sformatf(
+                "packet %0d (input %0d VC %0d, destination %0d.%0d) ejected on port %0d with route %h",
+                id,
+                packet.in_port,
+                packet.vc,
+                packet.dst.node,
+                packet.dst.port,
+                port,
+                flit.route
+                ));
+    end
+
+    // Check the latency where it is exact
+    if (exact_latency[packet.vc] && now - packet.head_in != HopLatency)
+      fail($sformatf(
+           "packet %0d VC %0d took %0d cycles from input %0d to output %0d",
+           id,
+           packet.vc,
+           now - packet.head_in,
+           packet.in_port,
+           port
+           ));
+    packets[id].head_out = now;
+    packets[id].out_port = port;
+    packets[id].out_vc   = flit.vc;
+  endtask
+
+  task automatic check_flit(int port, cld_flit_t flit, longint now);
+    int id;
+    int index;
+    int extra;
+    if (!present[port]) fail($sformatf("flit on absent output %0d", port));
+    if (flit.vc >= NumVcs) begin
+      fail($sformatf("output %0d sends on VC %0d", port, flit.vc));
+      return;
+    end
+
+    // Count the flit against the receiver buffer
+    if (outstanding[port][flit.vc] >= VcDepth)
+      fail($sformatf("output %0d VC %0d sent a flit without a credit", port, flit.vc));
+    outstanding[port][flit.vc]++;
+    extra = chance(extra_delay_percent) ? pick(extra_delay_max + 1) : 0;
+    credit_queue[port].push_back('{due: now + CreditDelay + extra, vc: flit.vc});
+    cum_out_flits++;
+    port_flits[port]++;
+    vc_flits[port][flit.vc]++;
+    last_progress = now;
+
+    // Find the packet
+    id = int'(flit.payload[63:32]);
+    index = int'(flit.payload[71:64]);
+    if (trace)
+      $display(
+          "[%0d] out %0d: VC %0d packet %0d flit %0d%s%s route %h",
+          now,
+          port,
+          flit.vc,
+          id,
+          index,
+          flit.head ? " head" : "",
+          flit.tail ? " tail" : "",
+          flit.route
+      );
+    if (flit.head && open_packet[port][flit.vc] >= 0)
+      fail($sformatf(
+           "head on output %0d VC %0d interleaved into open packet %0d",
+           port,
+           flit.vc,
+           open_packet[port][flit.vc]
+           ));
+    if (!flit.head && open_packet[port][flit.vc] != id) begin
+      fail($sformatf(
+           "body flit of packet %0d on output %0d VC %0d, open packet is %0d",
+           id,
+           port,
+           flit.vc,
+           open_packet[port][flit.vc]
+           ));
+      return;
+    end
+    if (id < first_live_id || id >= packet_count) begin
+      fail($sformatf("flit with unknown packet id %0d on output %0d", id, port));
+      return;
+    end
+    if (packets[id].sink)
+      fail($sformatf("flit of unroutable packet %0d left on port %0d", id, port));
+    if (packets[id].done) fail($sformatf("packet %0d delivered twice", id));
+    if (index != packets[id].flits_out)
+      fail($sformatf(
+           "packet %0d flit %0d out of order, expected %0d", id, index, packets[id].flits_out));
+    if (flit.payload != make_payload(id, index, packets[id].dst))
+      fail($sformatf("packet %0d flit %0d payload corrupted", id, index));
+    if (flit.head != (index == 0) || flit.tail != (index == packets[id].length - 1))
+      fail($sformatf(
+           "packet %0d flit %0d has marks head %0b tail %0b", id, index, flit.head, flit.tail));
+    if (flit.head) check_head(port, flit, id, now);
+
+    // Advance the packet
+    packets[id].flits_out++;
+    if (flit.tail) begin
+      packets[id].done = 1'b1;
+      open_packet[port][flit.vc] = -1;
+      done_count++;
+    end else begin
+      open_packet[port][flit.vc] = id;
+    end
+  endtask
+
+  // Match a route error report to the oldest sunk head
+
+  task automatic check_route_err(longint now);
+    int id;
+    bit found;
+    found = 1'b0;
+    for (int i = 0; i < sink_queue.size(); i++) begin
+      id = sink_queue[i];
+      if (int'(route_err.in_port) == packets[id].in_port &&
+          route_err.dst == packets[id].dst && route_err.rsp_class == rsp_class(
+              packets[id].vc
+          )) begin
+        found = 1'b1;
+        if (route_err.node != node_id)
+          fail($sformatf("route error names node %0d, expected %0d", route_err.node, node_id));
+        if (exact_report && now - packets[id].head_in != HopLatency)
+          fail_once("report cycle", $sformatf(
+                    "route error for packet %0d came %0d cycles after its head, expected %0d",
+                    id,
+                    now - packets[id].head_in,
+                    HopLatency
+                    ));
+        packets[id].reported = 1'b1;
+        sunk_count++;
+        sink_queue.delete(i);
+        last_progress = now;
+        break;
+      end
+    end
+    if (!found)
+      fail($sformatf(
+           "unexpected route error: input %0d destination %0d.%0d class %0d",
+           route_err.in_port,
+           route_err.dst.node,
+           route_err.dst.port,
+           route_err.rsp_class
+           ));
+  endtask
+
+  // Sample the outputs of one cycle
+
+  task automatic observe(longint now);
+    history_t back1;
+    history_t back2;
+    history_t back3;
+    bit quiet;
+
+    // Collect input credits
+    for (int p = 0; p < NumPorts; p++) begin
+      if (in_credit[p].valid) begin
+        if (in_credit[p].vc >= NumVcs || !present[p]) begin
+          fail($sformatf("input %0d returns a credit for VC %0d", p, in_credit[p].vc));
+        end else begin
+          send_credit[p][in_credit[p].vc]++;
+          if (trace) $display("[%0d] credit from input %0d VC %0d", now, p, in_credit[p].vc);
+          if (send_credit[p][in_credit[p].vc] > VcDepth)
+            fail($sformatf("input %0d VC %0d returned a credit it does not owe", p, in_credit[p].vc
+                 ));
+        end
+        cum_in_credit++;
+        last_progress = now;
+      end
+    end
+
+    // Check output flits and route errors
+    for (int p = 0; p < NumPorts; p++) if (out_flit[p].valid) check_flit(p, out_flit[p], now);
+    if (route_err.valid) check_route_err(now);
+
+    // Check the configuration response
+    if (cfg_expect_valid[now%4]) begin
+      if (cfg_rsp !== cfg_expect[now%4])
+        fail($sformatf("configuration response %h, expected %h", cfg_rsp, cfg_expect[now%4]));
+      cfg_expect_valid[now%4] = 1'b0;
+    end else if (cfg_rsp !== '0) begin
+      fail($sformatf("configuration response %h without a decoded access", cfg_rsp));
+    end
+
+    // Check the request-valid bits
+    if (now - last_own_write > 3) begin
+      for (int d = 0; d < int'(MaxNodes); d++) begin
+        if (dest_valid[d] !== tables[node_id][d].req_valid)
+          fail($sformatf(
+               "dest_valid_o[%0d] is %b, table says %b",
+               d,
+               dest_valid[d],
+               tables[node_id][d].req_valid
+               ));
+      end
+    end
+
+    // Check idle against what the router holds
+    if (now - reset_released_at < 4) begin
+      history[now%HistoryDepth] = '{cum_in_sent, cum_in_credit, cum_out_flits, cum_out_credit};
+      return;
+    end
+    history[now%HistoryDepth] = '{cum_in_sent, cum_in_credit, cum_out_flits, cum_out_credit};
+    back1 = history[(now-1)%HistoryDepth];
+    back2 = history[(now-2)%HistoryDepth];
+    back3 = history[(now-3)%HistoryDepth];
+    if (idle === 1'b1 && back2.in_sent > back1.in_credit)
+      fail("idle_o high while an input flit is buffered");
+    if (idle === 1'b1 && back1.out_flits > back2.out_credit)
+      fail("idle_o high while an output credit is outstanding");
+    quiet = cum_in_sent == back3.in_credit && cum_out_flits == back3.out_credit;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (current[p][v] >= 0 && next_flit[p][v] > 0) quiet = 1'b0;
+        if (open_packet[p][v] >= 0) quiet = 1'b0;
+      end
+    end
+    if (quiet && idle !== 1'b1) fail("idle_o low with nothing buffered");
+  endtask
+
+  // Drive the inputs of one cycle
+
+  task automatic drive_cfg(longint now);
+    cfg_access_t access;
+    cld_cfgbus_req_t request;
+    cld_cfgbus_rsp_t expected;
+    int dest;
+    request = '0;
+    request.drain = drain;
+    request.patience = patience;
+    if (cfg_queue.size() > 0) begin
+      access = cfg_queue.pop_front();
+      request.valid = 1'b1;
+      request.write = access.write;
+      request.node = cld_node_t'(access.node);
+      request.offset = CfgOffsetWidth'(access.offset);
+      request.wdata = access.wdata;
+      expected = '0;
+      dest = access.offset / 4;
+
+      // Update the table model and predict the answer
+      if (access.offset < 12'h100) begin
+        if (access.write) tables[access.node][dest] = access.wdata[TableEntryWidth-1:0];
+        if (access.node == int'(node_id)) begin
+          expected.ack = 1'b1;
+          if (!access.write) expected.rdata = {20'h0, tables[access.node][dest]};
+          if (access.write) last_own_write = now;
+        end
+      end
+      cfg_expect[(now+1)%4] = expected;
+      cfg_expect_valid[(now+1)%4] = 1'b1;
+      last_progress = now;
+    end
+    cfg_req <= request;
+  endtask
+
+  task automatic drive_credits(longint now);
+    cld_credit_t credit;
+    for (int p = 0; p < NumPorts; p++) begin
+      credit = '0;
+      for (int i = 0; i < credit_queue[p].size(); i++) begin
+        if (credit_queue[p][i].due <= now && !hold[p][credit_queue[p][i].vc]) begin
+          credit.valid = 1'b1;
+          credit.vc = credit_queue[p][i].vc;
+          credit_queue[p].delete(i);
+          outstanding[p][credit.vc]--;
+          if (outstanding[p][credit.vc] == 0) empty_since[p][credit.vc] = now;
+          cum_out_credit++;
+          break;
+        end
+      end
+      out_credit[p] <= credit;
+    end
+  endtask
+
+  task automatic drive_flits(longint now);
+    cld_flit_t flit;
+    int candidates[$];
+    int vc;
+    int id;
+    int index;
+    bit blocked[NumVcs];
+    for (int p = 0; p < NumPorts; p++) begin
+      flit = '0;
+
+      // Drive noise into absent ports, which the router must ignore
+      if (!present[p]) begin
+        if (noise && chance(30)) begin
+          for (int word = 0; word < $bits(cld_flit_t) / 32 + 1; word++)
+          flit = {flit, 32'(next_random())};
+          flit.valid = 1'b1;
+        end
+        in_flit[p] <= flit;
+        continue;
+      end
+
+      // Start waiting packets on free VCs, in order per VC
+      for (int v = 0; v < NumVcs; v++) begin
+        blocked[v] = current[p][v] >= 0;
+      end
+      for (int i = 0; i < pending[p].size(); i++) begin
+        id = pending[p][i];
+        if (!blocked[packets[id].vc] && packets[id].ready_at <= now) begin
+          current[p][packets[id].vc]   = id;
+          next_flit[p][packets[id].vc] = 0;
+          pending[p].delete(i);
+          i--;
+        end
+        blocked[packets[id].vc] = 1'b1;
+      end
+
+      // Pick a VC with a flit and a credit
+      candidates.delete();
+      for (int v = 0; v < NumVcs; v++) begin
+        if (current[p][v] >= 0 && send_credit[p][v] > 0) candidates.push_back(v);
+      end
+      if (candidates.size() > 0 && pick(1000) < send_rate) begin
+        vc = candidates[pick(candidates.size())];
+        foreach (candidates[i]) if (candidates[i] == last_vc[p] && chance(50)) vc = last_vc[p];
+
+        // Send express first, as an upstream router would
+        foreach (candidates[i]) if (vc_kind(cld_vc_t'(candidates[i])) == 2) vc = candidates[i];
+        id = current[p][vc];
+        index = next_flit[p][vc];
+        flit.valid = 1'b1;
+        flit.vc = cld_vc_t'(vc);
+        flit.head = index == 0;
+        flit.tail = index == packets[id].length - 1;
+        flit.payload = make_payload(id, index, packets[id].dst);
+
+        // Give router links the upstream route and other ports noise
+        if (reads_own_table(p)) flit.route = cld_route_t'(next_random());
+        else if (flit.head) flit.route = upstream_route(packets[id].dst, packets[id].vc);
+        else flit.route = cld_route_t'(next_random());
+        if (flit.head) begin
+          packets[id].head_in = now;
+          if (packets[id].sink) sink_queue.push_back(id);
+        end
+        if (trace)
+          $display(
+              "[%0d] in %0d: VC %0d packet %0d flit %0d%s%s route %h credits %0d",
+              now,
+              p,
+              vc,
+              id,
+              index,
+              flit.head ? " head" : "",
+              flit.tail ? " tail" : "",
+              flit.route,
+              send_credit[p][vc]
+          );
+        send_credit[p][vc]--;
+        last_vc[p] = vc;
+        cum_in_sent++;
+        if (flit.tail) current[p][vc] = -1;
+        else next_flit[p][vc]++;
+      end
+      in_flit[p] <= flit;
+    end
+  endtask
+
+  // Print what is still waiting
+
+  task automatic dump_state();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (current[p][v] >= 0 || send_credit[p][v] != VcDepth)
+          $display(
+              "  input %0d VC %0d: packet %0d at flit %0d, %0d credits",
+              p,
+              v,
+              current[p][v],
+              next_flit[p][v],
+              send_credit[p][v]
+          );
+        if (outstanding[p][v] != 0 || open_packet[p][v] >= 0)
+          $display(
+              "  output %0d VC %0d: %0d flits without credit, open packet %0d",
+              p,
+              v,
+              outstanding[p][v],
+              open_packet[p][v]
+          );
+      end
+      if (pending[p].size() > 0) $display("  input %0d: %0d packets waiting", p, pending[p].size());
+    end
+    foreach (sink_queue[i]) $display("  unreported unroutable packet %0d", sink_queue[i]);
+    for (int i = first_live_id; i < packet_count; i++) begin
+      if (packets[i].head_in >= 0 && !packets[i].done && !packets[i].sink)
+        $display(
+            "  packet %0d from input %0d VC %0d to %0d.%0d, exits %b, head in at %0d, %0d flits out",
+            i,
+            packets[i].in_port,
+            packets[i].vc,
+            packets[i].dst.node,
+            packets[i].dst.port,
+            exits_here(
+                packets[i].dst, packets[i].vc
+            ),
+            packets[i].head_in,
+            packets[i].flits_out
+        );
+    end
+  endtask
+
+  // Run the links every cycle
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (cycle - reset_started_at > 1) check_reset_outputs();
+      cycle++;
+      cfg_req <= '{drain: drain, patience: patience, default: '0};
+      in_flit <= '0;
+      out_credit <= '0;
+    end else begin
+      observe(cycle);
+      cycle++;
+      drive_cfg(cycle);
+      drive_credits(cycle);
+      drive_flits(cycle);
+      if (cycle - last_progress > StallLimit && !all_quiet()) begin
+        dump_state();
+        $display("FAIL %s: no progress for %0d cycles", test_name, StallLimit);
+        $fatal(1);
+      end
+      if (cycle > CycleLimit) begin
+        $display("FAIL %s: cycle limit reached", test_name);
+        $fatal(1);
+      end
+    end
+  end
+
+  // Program tasks
+
+  function automatic bit all_quiet();
+    if (cfg_queue.size() > 0 || sink_queue.size() > 0) return 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (pending[p].size() > 0) return 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (current[p][v] >= 0 || send_credit[p][v] != VcDepth) return 1'b0;
+        if (outstanding[p][v] != 0 || open_packet[p][v] >= 0) return 1'b0;
+      end
+    end
+    return done_count + sunk_count == packet_count - first_live_id;
+  endfunction
+
+  task automatic run_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet(string step);
+    longint start;
+    start = cycle;
+    while (!all_quiet()) begin
+      @(negedge clk);
+      if (cycle - start > 50000) begin
+        $display("FAIL %s: %s did not finish", test_name, step);
+        $fatal(1);
+      end
+    end
+    run_cycles(4);
+  endtask
+
+  task automatic cfg_access(bit write, int node, int offset, logic [RegWidth-1:0] wdata);
+    cfg_queue.push_back('{write: write, node: node, offset: offset, wdata: wdata});
+  endtask
+
+  task automatic cfg_flush();
+    while (cfg_queue.size() > 0) @(negedge clk);
+    run_cycles(4);
+  endtask
+
+  task automatic write_entry(int node, int dest, cld_table_entry_t entry);
+    cfg_access(1'b1, node, dest * 4, {20'h0, entry});
+  endtask
+
+  function automatic int send_packet(int in_port, cld_vc_t vc, cld_endpoint_t dst, int length,
+                                     longint ready_at = 0);
+    int id;
+    id = packet_count++;
+    packets[id] = '{
+        in_port: in_port,
+        vc: vc,
+        dst: dst,
+        length: length,
+        ready_at: ready_at,
+        head_in: -1,
+        head_out: -1,
+        sink: unroutable_here(dst, vc),
+        reported: 1'b0,
+        done: 1'b0,
+        out_port: -1,
+        out_vc: '0,
+        flits_out: 0
+    };
+    pending[in_port].push_back(id);
+    return id;
+  endfunction
+
+  function automatic cld_endpoint_t endpoint(int node, int port);
+    cld_endpoint_t dst;
+    dst.node = cld_node_t'(node);
+    dst.port = cld_port_t'(port);
+    return dst;
+  endfunction
+
+  // Tables
+
+  function automatic int random_link_port();
+    int ports[$];
+    for (int d = 0; d < NumDirs; d++) if (is_link_port(d)) ports.push_back(d);
+    return ports[pick(ports.size())];
+  endfunction
+
+  function automatic logic [NumDirs-1:0] link_mask();
+    logic [NumDirs-1:0] mask;
+    for (int d = 0; d < NumDirs; d++) mask[d] = is_link_port(d);
+    return mask;
+  endfunction
+
+  function automatic cld_table_entry_t routable_entry();
+    cld_table_entry_t entry;
+    entry.req_valid  = 1'b1;
+    entry.rsp_valid  = 1'b1;
+    entry.req_escape = cld_port_t'(random_link_port());
+    entry.rsp_escape = cld_port_t'(random_link_port());
+    entry.adaptive   = NumDirs'(next_random()) & link_mask();
+    return entry;
+  endfunction
+
+  // Spoil one part of an entry so that one class or both become unroutable
+  function automatic cld_table_entry_t broken_entry();
+    cld_table_entry_t entry;
+    entry = routable_entry();
+    case (pick(
+        4
+    ))
+      0: entry.req_valid = 1'b0;
+      1: entry.rsp_valid = 1'b0;
+      2: entry.req_escape = cld_port_t'(PortLocal + pick(4));
+      default: entry.adaptive = entry.adaptive | ~link_mask();
+    endcase
+    return entry;
+  endfunction
+
+  // Load this router, its neighbours and two other nodes
+  task automatic load_tables(int broken_percent);
+    int nodes[$];
+    int next_node;
+    cld_table_entry_t entry;
+    drain = 1'b1;
+    nodes.push_back(node_id);
+    for (int d = 0; d < NumDirs; d++) begin
+      next_node = neighbour(CFG, int'(node_id), d);
+      if (next_node >= 0 && node_live(CFG, next_node)) nodes.push_back(next_node);
+    end
+    nodes.push_back((int'(node_id) + 2) % int'(MaxNodes));
+    nodes.push_back((int'(node_id) + 16) % int'(MaxNodes));
+    foreach (nodes[i]) begin
+      for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+        if (nodes[i] == int'(node_id)) begin
+          entry = chance(broken_percent) && dest != int'(node_id) ? broken_entry() :
+              routable_entry();
+        end else begin
+          entry = cld_table_entry_t'(next_random());
+        end
+        write_entry(nodes[i], dest, entry);
+      end
+    end
+    cfg_flush();
+    drain = 1'b0;
+  endtask
+
+  // Pick a destination that does not turn back to its input
+  function automatic cld_endpoint_t pick_destination(int in_port, cld_vc_t vc, bit allow_sink);
+    cld_endpoint_t dst;
+    logic [NumPorts-1:0] exits;
+    int ejection[$];
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      dst.node = cld_node_t'(pick(num_nodes(CFG)));
+      if (!node_live(CFG, dst.node)) continue;
+      if (dst.node == node_id) begin
+        ejection.delete();
+        for (int p = 0; p < NumPorts; p++)
+        if (is_ejection(p) && p != in_port) ejection.push_back(p);
+        if (ejection.size() == 0) continue;
+        dst.port = cld_port_t'(ejection[pick(ejection.size())]);
+      end else begin
+        dst.port = cld_port_t'(chance(80) ? PortLocal : pick(NumDirs));
+      end
+      if (unroutable_here(dst, vc)) begin
+        if (allow_sink) return dst;
+        continue;
+      end
+      exits = exits_here(dst, vc);
+      if (exits[in_port] == 1'b0) return dst;
+    end
+    return endpoint(node_id, in_port == PortLocal ? PortNorth : PortLocal);
+  endfunction
+
+  // Straps and reset
+
+  task automatic set_node(int node);
+    node_id = cld_node_t'(node);
+    present = port_present(CFG, node);
+    region  = port_region(CFG, node);
+    $display("[%0d] router at node %0d (x %0d, y %0d), ports present %b, facing a region %b",
+             cycle, node, node_x(CFG, node), node_y(CFG, node), present, region);
+  endtask
+
+  task automatic apply_reset(int length);
+    rst_n = 1'b0;
+    reset_started_at = cycle;
+    run_cycles(length);
+    clear_links();
+  endtask
+
+  task automatic release_reset();
+    rst_n = 1'b1;
+    reset_released_at = cycle;
+  endtask
+
+  function automatic int first_input_port();
+    for (int p = 0; p < NumPorts; p++) if (present[p]) return p;
+    return PortLocal;
+  endfunction
+
+  // Tests
+
+  task automatic test_readback();
+    int neighbours[$];
+    int next_node;
+    logic [RegWidth-1:0] value;
+    $display("[%0d] write and read back every own entry", cycle);
+    drain = 1'b1;
+    for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+      value = next_random();
+      cfg_access(1'b1, node_id, dest * 4, value);
+      cfg_access(1'b0, node_id, dest * 4, 0);
+    end
+    for (int dest = 0; dest < int'(MaxNodes); dest++) cfg_access(1'b0, node_id, dest * 4, 0);
+    cfg_flush();
+
+    $display("[%0d] write neighbour and distant copies, expect no answer", cycle);
+    for (int d = 0; d < NumDirs; d++) begin
+      next_node = neighbour(CFG, int'(node_id), d);
+      if (next_node >= 0) neighbours.push_back(next_node);
+    end
+    neighbours.push_back((int'(node_id) + 9) % int'(MaxNodes));
+    foreach (neighbours[i]) begin
+      for (int dest = 0; dest < int'(MaxNodes); dest += 7) begin
+        cfg_access(1'b1, neighbours[i], dest * 4, next_random());
+        cfg_access(1'b0, neighbours[i], dest * 4, 0);
+      end
+    end
+    cfg_flush();
+
+    $display("[%0d] access offsets outside the table, expect no answer", cycle);
+    foreach (neighbours[i]) begin
+      cfg_access(1'b1, node_id, 12'h100 + 4 * i, next_random());
+      cfg_access(1'b0, node_id, 12'h100 + 4 * i, 0);
+    end
+    cfg_access(1'b1, node_id, int'(OffsetNiCtrl), 32'h1);
+    cfg_access(1'b0, node_id, int'(OffsetNiCtrl), 0);
+    cfg_access(1'b0, node_id, int'(OffsetApTable), 0);
+    cfg_access(1'b0, node_id, 12'hffc, 0);
+    cfg_flush();
+
+    $display("[%0d] read every own entry again", cycle);
+    for (int dest = 0; dest < int'(MaxNodes); dest++) cfg_access(1'b0, node_id, dest * 4, 0);
+    cfg_flush();
+    drain = 1'b0;
+  endtask
+
+  task automatic test_zero_load();
+    cld_endpoint_t dst;
+    int count;
+    load_tables(0);
+    check_lowest_port = 1'b1;
+    for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b1;
+    count = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!present[p]) continue;
+      $display("[%0d] single packets from input %0d", cycle, p);
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int i = 0; i < 6; i++) begin
+          dst = pick_destination(p, cld_vc_t'(v), 1'b0);
+          void'(send_packet(p, cld_vc_t'(v), dst, (i % 2 == 0) ? 1 : 5));
+          wait_quiet("zero-load packet");
+          count++;
+        end
+      end
+    end
+    $display("[%0d] %0d packets checked at %0d cycles per router", cycle, count, HopLatency);
+  endtask
+
+  task automatic test_random(int total, int broken_percent, int phases);
+    int port;
+    cld_vc_t vc;
+    int vcs[$];
+    int length;
+    for (int v = 0; v < NumVcs; v++) if (vc_mask[v]) vcs.push_back(v);
+    $display("[%0d] random traffic: %0d packets, send rate %0d per mille, credit delay up to %0d",
+             cycle, total, send_rate, extra_delay_max);
+    for (int i = 0; i < total; i++) begin
+
+      // Drain and rewrite the tables at the start of each phase
+      if (i % (total / phases) == 0) begin
+        wait_quiet("random traffic phase");
+        $display("[%0d] load new tables", cycle);
+        load_tables(broken_percent);
+      end
+
+      do port = pick(NumPorts); while (!present[port] || !port_mask[port]);
+      vc = cld_vc_t'(vcs[pick(vcs.size())]);
+      length = 1 + pick(5);
+      void'(send_packet(port, vc, pick_destination(port, vc, broken_percent > 0), length));
+
+      // Read a table entry under traffic
+      if (i % 50 == 0) cfg_access(1'b0, node_id, 4 * pick(MaxNodes), 0);
+      if (i % 64 == 63) begin
+        while (pending[port].size() > 40) @(negedge clk);
+      end
+      if (i % 1000 == 999)
+        $display(
+            "[%0d] %0d packets queued, %0d delivered, %0d sunk",
+            cycle,
+            i + 1,
+            done_count,
+            sunk_count
+        );
+      if (i % 500 == 250) begin
+        patience = PatienceWidth'(1 + pick(8));
+        extra_delay_percent = pick(60);
+      end
+    end
+    wait_quiet("random traffic");
+    $display("[%0d] %0d delivered, %0d sunk", cycle, done_count, sunk_count);
+  endtask
+
+  // Stream 5-flit packets from the west input to the east output on one VC
+  task automatic test_stream(cld_vc_t vc, int min_rate, int max_rate);
+    int warmup;
+    int window;
+    longint flits_before;
+    longint rate;
+    cld_table_entry_t entry;
+    int dest;
+    dest = neighbour(CFG, neighbour(CFG, int'(node_id), PortEast), PortEast);
+    load_tables(0);
+    drain = 1'b1;
+    entry = '{
+        adaptive: 4'b0010,
+        rsp_escape: PortEast,
+        rsp_valid: 1'b1,
+        req_escape: PortEast,
+        req_valid: 1'b1
+    };
+    write_entry(node_id, dest, entry);
+    cfg_flush();
+    drain = 1'b0;
+    warmup = 200;
+    window = 4000;
+    extra_delay_max = 0;
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    for (int i = 0; i < (warmup + window) / 4 + 50; i++)
+      void'(send_packet(PortWest, vc, endpoint(dest, PortLocal), 5));
+    run_cycles(warmup);
+    flits_before = port_flits[PortEast];
+    run_cycles(window);
+    rate = (port_flits[PortEast] - flits_before) * 1000 / window;
+    $display(
+        "[%0d] VC %0d stream: %0d flits per 1000 cycles on the east link (VC 0-5: %0d %0d %0d %0d %0d %0d)",
+        cycle, vc, rate, vc_flits[PortEast][0], vc_flits[PortEast][1], vc_flits[PortEast][2],
+        vc_flits[PortEast][3], vc_flits[PortEast][4], vc_flits[PortEast][5]);
+    if (rate < min_rate || rate > max_rate)
+      fail($sformatf("stream rate %0d per 1000 cycles outside %0d to %0d", rate, min_rate, max_rate
+           ));
+    wait_quiet("stream");
+  endtask
+
+  // Keep the east link busy with best-effort packets and check express never waits
+  task automatic test_express_priority(int express_count);
+    cld_table_entry_t entry;
+    int dest;
+    longint flits_before;
+    longint start;
+    longint rate;
+    dest = neighbour(CFG, neighbour(CFG, int'(node_id), PortEast), PortEast);
+    load_tables(0);
+    drain = 1'b1;
+    entry = '{
+        adaptive: 4'b0010,
+        rsp_escape: PortEast,
+        rsp_valid: 1'b1,
+        req_escape: PortEast,
+        req_valid: 1'b1
+    };
+    write_entry(node_id, dest, entry);
+    cfg_flush();
+    drain = 1'b0;
+    extra_delay_max = 0;
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    exact_latency[VcReqExpress] = 1'b1;
+    exact_latency[VcRspExpress] = 1'b1;
+    for (int i = 0; i < express_count; i++) begin
+      void'(send_packet(PortWest, VcReqEscape, endpoint(dest, PortLocal), 5));
+      void'(send_packet(PortWest, VcReqAdaptive, endpoint(dest, PortLocal), 5));
+      void'(send_packet(PortSouth, VcRspEscape, endpoint(dest, PortLocal), 5));
+      void'(send_packet(PortSouth, VcRspAdaptive, endpoint(dest, PortLocal), 5));
+      void'(send_packet(PortNorth, VcReqAdaptive, endpoint(dest, PortLocal), 5));
+    end
+    run_cycles(100);
+    flits_before = port_flits[PortEast];
+    start = cycle;
+    $display("[%0d] inject %0d express packets under best-effort load", cycle, express_count);
+    for (int i = 0; i < express_count; i++) begin
+      void'(send_packet(
+          PortNorth,
+          (i % 2 == 0) ? VcReqExpress : VcRspExpress,
+          endpoint(
+              dest, PortLocal
+          ),
+          1,
+          cycle + 6 * i
+      ));
+      void'(send_packet(
+          PortLocal,
+          (i % 2 == 0) ? VcRspExpress : VcReqExpress,
+          endpoint(
+              dest, PortLocal
+          ),
+          1,
+          cycle + 6 * i + 3
+      ));
+    end
+    run_cycles(6 * express_count);
+    rate = (port_flits[PortEast] - flits_before) * 1000 / (cycle - start);
+    $display("[%0d] east link carried %0d flits per 1000 cycles", cycle, rate);
+    if (rate < 950) fail($sformatf("east link not saturated (%0d per 1000 cycles)", rate));
+    wait_quiet("express under load");
+  endtask
+
+  // Send a second express head at an express VC held by a slow packet
+  task automatic test_express_contention(int rounds);
+    cld_table_entry_t entry;
+    int dest;
+    int holder;
+    dest = neighbour(CFG, neighbour(CFG, int'(node_id), PortEast), PortEast);
+    load_tables(0);
+    drain = 1'b1;
+    entry = '{
+        adaptive: 4'b0010,
+        rsp_escape: PortEast,
+        rsp_valid: 1'b1,
+        req_escape: PortEast,
+        req_valid: 1'b1
+    };
+    write_entry(node_id, dest, entry);
+    cfg_flush();
+    drain = 1'b0;
+    send_rate = 300;
+    for (int i = 0; i < rounds; i++) begin
+      $display("[%0d] round %0d: 5-flit express packet from the west, express head from the north",
+               cycle, i);
+      holder = send_packet(PortWest, (i % 2 == 0) ? VcReqExpress : VcRspExpress,
+                           endpoint(dest, PortLocal), 5);
+      while (packets[holder].head_in < 0) @(negedge clk);
+      void'(send_packet(
+          PortNorth,
+          (i % 2 == 0) ? VcReqExpress : VcRspExpress,
+          endpoint(
+              dest, PortLocal
+          ),
+          1 + pick(
+              3
+          ),
+          cycle + pick(
+              3)
+      ));
+      wait_quiet("express contention");
+    end
+  endtask
+
+  // Leave the local adaptive VC without credits and time the fall-back to escape
+  task automatic test_patience_eject(int value);
+    int id;
+    longint latency;
+    cld_vc_t vc;
+    load_tables(0);
+    patience = PatienceWidth'(value);
+    for (int c = 0; c < 2; c++) begin
+      vc = class_vc(c == 1, 1);
+      $display("[%0d] patience %0d, class %0d: use up the local adaptive credits", cycle, value, c);
+      hold[PortLocal][vc] = 1'b1;
+      for (int i = 0; i < VcDepth; i++) begin
+        id = send_packet(PortWest, vc, endpoint(node_id, PortLocal), 1);
+        run_cycles(8);
+        if (!packets[id].done || packets[id].out_vc != vc)
+          fail($sformatf("packet %0d did not eject on adaptive VC %0d", id, vc));
+      end
+      id = send_packet(PortWest, vc, endpoint(node_id, PortLocal), 1);
+      run_cycles(value + 20);
+      latency = packets[id].head_out - packets[id].head_in;
+      $display("[%0d] blocked head left on VC %0d after %0d cycles", cycle, packets[id].out_vc,
+               latency);
+      if (!packets[id].done || packets[id].out_vc != class_vc(c == 1, 0))
+        fail($sformatf("blocked adaptive head %0d did not fall back to escape", id));
+      else if (latency != HopLatency + value)
+        fail($sformatf(
+             "fall-back after %0d cycles with patience %0d, expected %0d",
+             latency,
+             value,
+             HopLatency + value
+             ));
+      hold[PortLocal][vc] = 1'b0;
+      wait_quiet("patience release");
+    end
+  endtask
+
+  // Adaptive reuse of a non-empty downstream buffer and patience on a held link VC
+  task automatic test_adaptive_reuse(bit check_patience, int value);
+    cld_table_entry_t entry;
+    int dest;
+    int first;
+    int blocked;
+    int last;
+    longint latency;
+    dest = neighbour(CFG, neighbour(CFG, int'(node_id), PortEast), PortEast);
+    load_tables(0);
+    patience = PatienceWidth'(value);
+    drain = 1'b1;
+    entry = '{
+        adaptive: 4'b0010,
+        rsp_escape: PortNorth,
+        rsp_valid: 1'b1,
+        req_escape: PortNorth,
+        req_valid: 1'b1
+    };
+    write_entry(node_id, dest, entry);
+    cfg_flush();
+    drain = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      $display("[%0d] class %0d: first packet takes the east adaptive VC, its credits held", cycle,
+               c);
+      hold[PortEast][class_vc(c==1, 1)] = 1'b1;
+      first = send_packet(PortWest, class_vc(c == 1, 1), endpoint(dest, PortLocal), 3);
+      run_cycles(12);
+      if (!packets[first].done || packets[first].out_port != PortEast ||
+          packets[first].out_vc != class_vc(
+              c == 1, 1
+          ))
+        fail($sformatf("packet %0d did not take the free east adaptive VC", first));
+
+      $display("[%0d] second packet must not join it in the downstream buffer", cycle);
+      blocked = send_packet(PortWest, class_vc(c == 1, 1), endpoint(dest, PortLocal), 3);
+      run_cycles(value + 30);
+      latency = packets[blocked].head_out - packets[blocked].head_in;
+      $display("[%0d] second packet left on port %0d VC %0d after %0d cycles", cycle,
+               packets[blocked].out_port, packets[blocked].out_vc, latency);
+      if (!packets[blocked].done || packets[blocked].out_port != PortNorth)
+        fail($sformatf("packet %0d did not fall back to the north escape VC", blocked));
+      if (check_patience && latency != HopLatency + value)
+        fail($sformatf(
+             "fall-back after %0d cycles with patience %0d, expected %0d",
+             latency,
+             value,
+             HopLatency + value
+             ));
+
+      $display("[%0d] release the credits, the next packet takes the adaptive VC again", cycle);
+      hold[PortEast][class_vc(c==1, 1)] = 1'b0;
+      run_cycles(10);
+      last = send_packet(PortWest, class_vc(c == 1, 1), endpoint(dest, PortLocal), 2);
+      wait_quiet("adaptive reuse");
+      if (packets[last].out_port != PortEast || packets[last].out_vc != class_vc(c == 1, 1))
+        fail($sformatf("packet %0d did not take the empty east adaptive VC", last));
+    end
+  endtask
+
+  // Sink heads whose entry is invalid or names a bad port
+  task automatic test_unroutable();
+    cld_table_entry_t entry;
+    cld_table_entry_t good;
+    int input_ports[$];
+    int dests[$];
+    int id;
+    int in_port;
+    logic [NumPorts-1:0] exits;
+    load_tables(0);
+    exact_report = 1'b1;
+    for (int p = 0; p < NumPorts; p++) if (present[p]) input_ports.push_back(p);
+    for (int d = 0; d < int'(MaxNodes); d++) begin
+      if (d != int'(node_id) && node_live(CFG, d)) dests.push_back(d);
+    end
+
+    // Build one broken entry per case
+    drain = 1'b1;
+    good  = routable_entry();
+    for (int k = 0; k < 8; k++) begin
+      entry = good;
+      case (k)
+        0: entry.req_valid = 1'b0;
+        1: entry.rsp_valid = 1'b0;
+        2: entry = '0;
+        3: begin
+          entry.req_escape = PortLocal;
+          entry.rsp_escape = PortLocal;
+        end
+        4: begin
+          entry.req_escape = cld_port_t'(5);
+          entry.rsp_escape = cld_port_t'(7);
+        end
+        5: entry.adaptive = entry.adaptive | ~link_mask();
+        6: begin
+          entry.req_escape = cld_port_t'(PortLocal + 2);
+          entry.rsp_escape = cld_port_t'(PortLocal + 3);
+        end
+        default: begin
+          for (int d = 0; d < NumDirs; d++) begin
+            if (!is_link_port(d)) begin
+              entry.req_escape = cld_port_t'(d);
+              entry.rsp_escape = cld_port_t'(d);
+            end
+          end
+        end
+      endcase
+      write_entry(node_id, dests[k], entry);
+    end
+    cfg_flush();
+    drain = 1'b0;
+
+    // Send each case from every input, alone, then a good packet behind it
+    for (int k = 0; k < 8; k++) begin
+      foreach (input_ports[i]) begin
+        in_port = input_ports[i];
+        for (int v = 0; v < NumVcs; v++) begin
+          exits = exits_here(endpoint(dests[k], PortLocal), cld_vc_t'(v));
+          if (!unroutable_here(endpoint(dests[k], PortLocal), cld_vc_t'(v)) && exits[in_port])
+            continue;
+          id = send_packet(in_port, cld_vc_t'(v), endpoint(dests[k], PortLocal), 1 + (v % 3) * 2);
+          if (packets[id].sink) begin
+            void'(send_packet(in_port, cld_vc_t'(v), pick_destination(in_port, cld_vc_t'(v), 1'b0),
+                              2));
+          end
+          wait_quiet("unroutable case");
+        end
+      end
+      $display("[%0d] case %0d done, %0d sunk so far", cycle, k, sunk_count);
+    end
+
+    $display("[%0d] destination port that is not an ejection port", cycle);
+    foreach (input_ports[i]) begin
+      for (int d = 0; d < NumDirs; d++) begin
+        if (is_ejection(d) || d == input_ports[i]) continue;
+        void'(send_packet(input_ports[i], cld_vc_t'(pick(NumVcs)), endpoint(node_id, d), 2));
+        wait_quiet("bad destination port");
+      end
+    end
+    if (sunk_count == 0) fail("no packet was sunk");
+  endtask
+
+  // Reset in mid-traffic, then use the router in the first cycle after it
+  task automatic test_reset();
+    int id;
+    for (int round = 0; round < 2; round++) begin
+      load_tables(0);
+      $display("[%0d] round %0d: traffic, then reset in the middle of it", cycle, round);
+      for (int i = 0; i < 300; i++) begin
+        int port;
+        cld_vc_t vc;
+        do port = pick(NumPorts); while (!present[port]);
+        vc = cld_vc_t'(pick(NumVcs));
+        void'(send_packet(port, vc, pick_destination(port, vc, 1'b0), 1 + pick(5)));
+      end
+      run_cycles(100 + pick(100));
+      apply_reset(3 + pick(3));
+
+      // Queue an access and a packet for the first cycle out of reset
+      cfg_access(1'b0, node_id, 4 * ((int'(node_id) + 1) % int'(MaxNodes)), 0);
+      id = send_packet(
+          PortLocal,
+          cld_vc_t'(pick(
+              NumVcs
+          )),
+          endpoint(
+              (int'(node_id) + 1) % int'(MaxNodes), PortLocal
+          ),
+          3
+      );
+      if (!packets[id].sink) fail("a reset table should make every destination unroutable");
+      exact_report = 1'b1;
+      release_reset();
+      $display("[%0d] reset released, read a table entry and send a packet at once", cycle);
+      wait_quiet("first packet after reset");
+      if (!packets[id].reported) fail("packet to a reset table was not reported");
+      exact_report = 1'b0;
+    end
+    load_tables(0);
+    $display("[%0d] traffic after the reset", cycle);
+    for (int i = 0; i < 500; i++) begin
+      int port;
+      cld_vc_t vc;
+      do port = pick(NumPorts); while (!present[port]);
+      vc = cld_vc_t'(pick(NumVcs));
+      void'(send_packet(port, vc, pick_destination(port, vc, 1'b0), 1 + pick(5)));
+    end
+    wait_quiet("traffic after reset");
+  endtask
+
+  // Main sequence
+
+  initial begin
+    int node;
+    int seed;
+    int count;
+    int value;
+    int min_rate;
+    int max_rate;
+    int vc;
+    int phases;
+
+    errors = 0;
+    cycle = 0;
+    last_progress = 0;
+    packet_count = 0;
+    done_count = 0;
+    sunk_count = 0;
+    last_own_write = -10;
+    check_lowest_port = 1'b0;
+    exact_report = 1'b0;
+    reset_released_at = 0;
+    for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_flits[p] = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        hold[p][v] = 1'b0;
+        vc_flits[p][v] = 0;
+      end
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "zero_load";
+    trace = $test$plusargs("trace");
+    noise = $test$plusargs("noise");
+    if (!$value$plusargs("vcs=%b", vc_mask)) vc_mask = '1;
+    if (!$value$plusargs("ports=%b", port_mask)) port_mask = '1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("node=%d", node)) node = 45;
+    if (!$value$plusargs("rate=%d", send_rate)) send_rate = 700;
+    if (!$value$plusargs("delay=%d", extra_delay_max)) extra_delay_max = 12;
+    if (!$value$plusargs("delay_percent=%d", extra_delay_percent)) extra_delay_percent = 30;
+    if (!$value$plusargs("patience=%d", value)) value = 4;
+    rng = 32'h1234_5678 ^ (seed * 32'h0101_0f0f);
+    if (rng == 0) rng = 1;
+    patience = PatienceWidth'(value);
+    drain = 1'b1;
+    $display("[0] test %s, seed %0d", test_name, seed);
+
+    // Reset with the clock running
+    set_node(node);
+    rst_n = 1'b0;
+    reset_started_at = 0;
+    run_cycles(5);
+    clear_links();
+    release_reset();
+    run_cycles(4);
+
+    case (test_name)
+      "readback": test_readback();
+      "zero_load": test_zero_load();
+      "random": begin
+        if (!$value$plusargs("packets=%d", count)) count = 3000;
+        if (!$value$plusargs("broken=%d", value)) value = 0;
+        if (!$value$plusargs("phases=%d", phases)) phases = 1;
+        test_random(count, value, phases);
+      end
+      "stream": begin
+        if (!$value$plusargs("vc=%d", vc)) vc = 0;
+        if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 790;
+        if (!$value$plusargs("max_rate=%d", max_rate)) max_rate = 1000;
+        test_stream(cld_vc_t'(vc), min_rate, max_rate);
+      end
+      "express_priority": test_express_priority(200);
+      "express_contention": test_express_contention(20);
+      "patience_eject": test_patience_eject(value);
+      "adaptive_reuse": test_adaptive_reuse(1'b0, value);
+      "patience_held": test_adaptive_reuse(1'b1, value);
+      "unroutable": test_unroutable();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    // Check nothing is left behind
+    if (!all_quiet()) fail("packets or credits left over at the end");
+    foreach (packets[i]) begin
+      if (i >= first_live_id && i < packet_count) begin
+        if (packets[i].sink && !packets[i].reported)
+          fail($sformatf("unroutable packet %0d was never reported", i));
+        if (!packets[i].sink && !packets[i].done)
+          fail($sformatf("packet %0d was not delivered", i));
+      end
+    end
+    if (idle !== 1'b1) fail("idle_o low at the end");
+    foreach (repeats[kind]) begin
+      if (repeats[kind] > 0)
+        $display("[%0d] %0d more failures of kind '%s'", cycle, repeats[kind], kind);
+    end
+    $display("[%0d] %0d packets delivered, %0d sunk, %0d errors", cycle, done_count, sunk_count,
+             errors);
+    if (errors == 0) $display("PASS %s", test_name);
+    else begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
