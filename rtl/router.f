@@ -1,2 +1,6 @@
+rtl/router/cld_input_unit.sv
+rtl/router/cld_route.sv
+rtl/router/cld_vc_alloc.sv
+rtl/router/cld_sw_alloc_xbar.sv
 rtl/router/cld_router.sv
 rtl/router/cld_mesh.sv

@@ -8,7 +8,10 @@ module cld_router
     parameter type credit_t = cld_credit_t
 ) (
     input logic clk_i,
+    // Assertions sample the reset in disable iff, which is not a second reset use.
+    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
     // Position straps
     input cld_node_t node_id_i,
@@ -16,10 +19,10 @@ module cld_router
     input logic [NumPorts-1:0] port_region_i,
 
     // Links
-    input flit_t [NumPorts-1:0] in_flit_i,
+    input  flit_t   [NumPorts-1:0] in_flit_i,
     output credit_t [NumPorts-1:0] in_credit_o,
-    output flit_t [NumPorts-1:0] out_flit_o,
-    input credit_t [NumPorts-1:0] out_credit_i,
+    output flit_t   [NumPorts-1:0] out_flit_o,
+    input  credit_t [NumPorts-1:0] out_credit_i,
 
     // Configuration and status
     input cld_cfgbus_req_t cfg_req_i,
@@ -29,11 +32,301 @@ module cld_router
     output cld_route_err_t route_err_o
 );
 
-  assign in_credit_o = '0;
-  assign out_flit_o = '0;
-  assign cfg_rsp_o = '0;
-  assign dest_valid_o = '0;
-  assign idle_o = 1'b1;
-  assign route_err_o = '0;
+  localparam int unsigned SwLevelWidth = 2;
+  localparam logic [SwLevelWidth-1:0] LevelSpeculative = 2'd0;
+  localparam logic [SwLevelWidth-1:0] LevelActive = 2'd1;
+  localparam logic [SwLevelWidth-1:0] LevelExpress = 2'd2;
+
+  // Arriving flits
+  cld_route_t     [NumPorts-1:0]                                in_route;
+  flit_t          [NumPorts-1:0]                                in_flit;
+
+  // Input VC state
+  logic           [NumPorts-1:0][NumVcs-1:0]                    front_valid;
+  flit_t          [NumPorts-1:0][NumVcs-1:0]                    front_flit;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    active;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sink;
+  cld_port_t      [NumPorts-1:0][NumVcs-1:0]                    out_port;
+  cld_vc_t        [NumPorts-1:0][NumVcs-1:0]                    out_vc;
+  logic           [NumPorts-1:0][NumVcs-1:0][PatienceWidth-1:0] wait_count;
+  logic           [NumPorts-1:0]                                input_idle;
+
+  // Heads and their output VC requests
+  logic           [NumPorts-1:0][NumVcs-1:0]                    head_waiting;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    head_routable;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    head_unroutable;
+  cld_route_t     [NumPorts-1:0][NumVcs-1:0]                    head_route;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    vc_req;
+  cld_port_t      [NumPorts-1:0][NumVcs-1:0]                    vc_req_port;
+  cld_vc_t        [NumPorts-1:0][NumVcs-1:0]                    vc_req_vc;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    vc_gnt;
+
+  // Output VC state
+  logic           [NumPorts-1:0][NumVcs-1:0]                    out_grantable;
+  logic           [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit;
+  logic                                                         outputs_idle;
+  logic           [NumPorts-1:0]                                ejection;
+
+  // Switch requests and results
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sw_req;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sw_spec;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sw_sink;
+  logic           [NumPorts-1:0][NumVcs-1:0][ SwLevelWidth-1:0] sw_level;
+  cld_port_t      [NumPorts-1:0][NumVcs-1:0]                    sw_port;
+  cld_vc_t        [NumPorts-1:0][NumVcs-1:0]                    sw_vc;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sw_win;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    pop;
+  logic           [NumPorts-1:0]                                sent;
+  cld_vc_t        [NumPorts-1:0]                                sent_vc;
+  logic           [NumPorts-1:0]                                sent_head;
+  logic           [NumPorts-1:0]                                sent_tail;
+
+  // Lookahead
+  cld_endpoint_t  [NumPorts-1:0]                                next_dst;
+  cld_port_t      [NumPorts-1:0]                                next_port;
+  logic           [NumPorts-1:0]                                next_rsp;
+  cld_route_t     [NumPorts-1:0]                                next_route;
+
+  // Route errors
+  logic           [NumPorts-1:0]                                error_port;
+  cld_route_err_t                                               route_err_d;
+  cld_route_err_t                                               route_err_q;
+  logic                                                         idle_q;
+
+  assign ejection = {1'b1, port_region_i[NumDirs-1:0]};
+
+  // Tables, lookahead and port selection
+  cld_route #(
+      .CFG(CFG),
+      .flit_t(flit_t)
+  ) u_route (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .node_id_i(node_id_i),
+      .port_present_i(port_present_i),
+      .port_region_i(port_region_i),
+      .cfg_req_i(cfg_req_i),
+      .cfg_rsp_o(cfg_rsp_o),
+      .dest_valid_o(dest_valid_o),
+      .in_flit_i(in_flit_i),
+      .in_route_o(in_route),
+      .next_dst_i(next_dst),
+      .next_port_i(next_port),
+      .next_rsp_i(next_rsp),
+      .next_route_o(next_route),
+      .head_i(head_routable),
+      .head_route_i(head_route),
+      .wait_count_i(wait_count),
+      .out_grantable_i(out_grantable),
+      .out_credit_i(out_credit),
+      .req_valid_o(vc_req),
+      .req_port_o(vc_req_port),
+      .req_vc_o(vc_req_vc)
+  );
+
+  // Input units
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_input
+    always_comb begin
+      in_flit[p] = in_flit_i[p];
+      in_flit[p].valid = in_flit_i[p].valid && port_present_i[p];
+      in_flit[p].route = in_route[p];
+    end
+
+    cld_input_unit #(
+        .flit_t  (flit_t),
+        .credit_t(credit_t)
+    ) u_input (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flit_i(in_flit[p]),
+        .credit_o(in_credit_o[p]),
+        .front_valid_o(front_valid[p]),
+        .front_flit_o(front_flit[p]),
+        .active_o(active[p]),
+        .sink_o(sink[p]),
+        .out_port_o(out_port[p]),
+        .out_vc_o(out_vc[p]),
+        .wait_count_o(wait_count[p]),
+        .pop_i(pop[p]),
+        .alloc_i(vc_gnt[p]),
+        .alloc_port_i(vc_req_port[p]),
+        .alloc_vc_i(vc_req_vc[p]),
+        .wait_i(head_routable[p] & ~vc_gnt[p]),
+        .idle_o(input_idle[p])
+    );
+  end
+
+  // Classify front flits
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        head_waiting[p][v]    = front_valid[p][v] && !active[p][v] && !sink[p][v];
+        head_route[p][v]      = front_flit[p][v].route;
+        head_unroutable[p][v] = head_waiting[p][v] && front_flit[p][v].route.unroutable;
+        head_routable[p][v]   = head_waiting[p][v] && !front_flit[p][v].route.unroutable;
+      end
+    end
+  end
+
+  // Let one port at a time sink an unroutable head, so every error is reported
+  always_comb begin
+    error_port = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (head_unroutable[p] != '0) begin
+        error_port = '0;
+        error_port[p] = 1'b1;
+      end
+    end
+  end
+
+  // Build switch requests
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        logic express;
+        express = (v == int'(VcReqExpress) || v == int'(VcRspExpress));
+
+        sw_req[p][v]   = 1'b0;
+        sw_spec[p][v]  = 1'b0;
+        sw_sink[p][v]  = 1'b0;
+        sw_level[p][v] = express ? LevelExpress : LevelActive;
+        sw_port[p][v]  = active[p][v] ? out_port[p][v] : vc_req_port[p][v];
+        sw_vc[p][v]    = active[p][v] ? out_vc[p][v] : vc_req_vc[p][v];
+
+        if (active[p][v]) begin
+          sw_req[p][v] = front_valid[p][v] && (out_credit[out_port[p][v]][out_vc[p][v]] != '0);
+        end else if (sink[p][v]) begin
+          sw_req[p][v]  = front_valid[p][v];
+          sw_sink[p][v] = 1'b1;
+        end else if (head_unroutable[p][v]) begin
+          sw_req[p][v]  = error_port[p];
+          sw_sink[p][v] = 1'b1;
+        end else if (head_routable[p][v] && vc_req[p][v]) begin
+          // Request only an output VC that can be granted now, so a head waiting for a
+          // held VC never takes the input port from the other VCs.
+          sw_req[p][v] = out_grantable[vc_req_port[p][v]][vc_req_vc[p][v]] &&
+              (out_credit[vc_req_port[p][v]][vc_req_vc[p][v]] != '0);
+          sw_spec[p][v] = 1'b1;
+          if (!express) begin
+            sw_level[p][v] = LevelSpeculative;
+          end
+        end
+      end
+    end
+  end
+
+  // Allocate output VCs
+  cld_vc_alloc #(
+      .NUM_PORTS(NumPorts),
+      .credit_t (credit_t)
+  ) u_vc_alloc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ejection_i(ejection),
+      .req_valid_i(vc_req),
+      .req_port_i(vc_req_port),
+      .req_vc_i(vc_req_vc),
+      .gnt_o(vc_gnt),
+      .sent_i(sent),
+      .sent_vc_i(sent_vc),
+      .sent_head_i(sent_head),
+      .sent_tail_i(sent_tail),
+      .credit_i(out_credit_i),
+      .grantable_o(out_grantable),
+      .credit_o(out_credit),
+      .idle_o(outputs_idle)
+  );
+
+  // Allocate the switch and cross it
+  cld_sw_alloc_xbar #(
+      .NUM_PORTS(NumPorts),
+      .flit_t(flit_t)
+  ) u_switch (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(sw_req),
+      .req_spec_i(sw_spec),
+      .req_sink_i(sw_sink),
+      .req_level_i(sw_level),
+      .req_port_i(sw_port),
+      .req_vc_i(sw_vc),
+      .front_flit_i(front_flit),
+      .vc_gnt_i(vc_gnt),
+      .win_o(sw_win),
+      .next_route_i(next_route),
+      .pop_o(pop),
+      .sent_o(sent),
+      .sent_vc_o(sent_vc),
+      .sent_head_o(sent_head),
+      .sent_tail_o(sent_tail),
+      .out_flit_o(out_flit_o)
+  );
+
+  // Feed the lookahead with each input winner
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      next_dst[p]  = '0;
+      next_port[p] = '0;
+      next_rsp[p]  = 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (sw_win[p][v]) begin
+          next_dst[p]  = cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]);
+          next_port[p] = sw_port[p][v];
+          next_rsp[p]  = (v >= int'(VcRspEscape));
+        end
+      end
+    end
+  end
+
+  // Report sunk heads
+  always_comb begin
+    route_err_d = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (pop[p][v] && head_unroutable[p][v]) begin
+          route_err_d.valid     = 1'b1;
+          route_err_d.node      = node_id_i;
+          route_err_d.in_port   = cld_port_t'(p);
+          route_err_d.dst       = cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]);
+          route_err_d.rsp_class = (v >= int'(VcRspEscape));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_err_q <= '0;
+      idle_q      <= 1'b0;
+    end else begin
+      route_err_q <= route_err_d;
+      idle_q      <= (input_idle == '1) && outputs_idle;
+    end
+  end
+
+  assign route_err_o = route_err_q;
+  assign idle_o      = idle_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop & head_unroutable))
+  else $error("cld_router: two unroutable heads sunk in one cycle");
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     in_flit_i[p].valid |-> port_present_i[p])
+    else $error("cld_router: flit on an absent port");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     out_flit_o[p].valid |-> port_present_i[p])
+    else $error("cld_router: flit sent to an absent port");
+
+    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       vc_gnt[p][v] |-> vc_req[p][v] && head_routable[p][v])
+      else $error("cld_router: output VC granted without a routable head");
+    end
+  end
+`endif
 
 endmodule

@@ -1,0 +1,416 @@
+Router
+======
+
+Each live node of the mesh holds one ``cld_router``. It has five ports (north,
+east, south, west and local), six virtual channels (VCs) of four flits on each
+input port, and a two-stage pipeline followed by a one-cycle link. Routing is
+table driven and one hop ahead: every router keeps its own table and a copy of
+each neighbour's table, and it sends each head flit with the route that the
+next router will use. ``cld_mesh`` places one router at every live node and
+wires the links, the access points and the configuration bus.
+
+The router is built from these units:
+
+.. list-table:: Router units
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Contents
+   * - ``cld_input_unit``
+     - Input register, one four-flit FIFO per VC, empty-buffer bypass, per-VC
+       state and the credit return register
+   * - ``cld_route``
+     - Own table, four neighbour copies, configuration endpoint, route
+       resolution at the input, lookahead read and output VC selection
+   * - ``cld_vc_alloc``
+     - Output VC state (holder and credits) and one arbiter per output VC
+   * - ``cld_sw_alloc_xbar``
+     - Input-first switch allocation, switch input registers, crossbar and
+       output registers, for 2 to 6 ports
+
+Ports
+-----
+
+.. list-table:: ``cld_router`` parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CFG``
+     - ``CldDefaultCfg``
+     - Build configuration. The router uses only the mesh width.
+   * - ``flit_t``
+     - ``cld_flit_t``
+     - Link flit with its route sideband
+   * - ``credit_t``
+     - ``cld_credit_t``
+     - Credit return (valid and VC)
+
+.. list-table:: ``cld_router`` ports
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Network clock and active-low asynchronous reset
+   * - ``node_id_i``
+     - in
+     - Strap. Node id of this position (y times mesh width plus x).
+   * - ``port_present_i[4:0]``
+     - in
+     - Strap. Ports that lead to a router or a region. Local is always set.
+   * - ``port_region_i[4:0]``
+     - in
+     - Strap. Directional ports that face a region (access points).
+   * - ``in_flit_i[p]``, ``in_credit_o[p]``
+     - in, out
+     - Input link of port ``p`` and its credit return
+   * - ``out_flit_o[p]``, ``out_credit_i[p]``
+     - out, in
+     - Output link of port ``p`` and the credits coming back
+   * - ``cfg_req_i``, ``cfg_rsp_o``
+     - in, out
+     - Configuration bus. The response is registered.
+   * - ``dest_valid_o[63:0]``
+     - out
+     - Request-valid bit of every entry of the own table
+   * - ``idle_o``
+     - out
+     - Registered idle status for the drain handshake
+   * - ``route_err_o``
+     - out
+     - One-cycle report of a sunk packet
+
+Port numbers are those of ``cld_pkg``: 0 north, 1 east, 2 south, 3 west and
+4 local. Inputs on an absent port are ignored.
+
+Links and credits
+-----------------
+
+A link carries one flit per cycle. The flit has ``valid``, ``vc``, ``head``,
+``tail``, the route sideband and a 256-bit payload. Bits [8:0] of a head
+payload are the destination endpoint (node in [5:0], port in [8:6]). The rest
+of the payload is not looked at. The class of a packet is given by its VC,
+never by its header.
+
+.. list-table:: Virtual channels
+   :header-rows: 1
+
+   * - VC
+     - Class
+     - Kind
+   * - 0
+     - request
+     - escape
+   * - 1
+     - request
+     - adaptive
+   * - 2
+     - request
+     - express
+   * - 3
+     - response
+     - escape
+   * - 4
+     - response
+     - adaptive
+   * - 5
+     - response
+     - express
+
+.. list-table:: Route sideband (``cld_route_t``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``escape``
+     - Escape port at the next router, or the destination port when the next
+       router is the destination
+   * - ``adaptive``
+     - Adaptive port mask at the next router (bit 0 north to bit 3 west), zero
+       when the next router is the destination
+   * - ``unroutable``
+     - The next router has no valid entry for this destination and class
+
+The route sideband is only meaningful on head flits. It is ignored on the
+local and access-point input ports, because the router reads its own table for
+flits that enter there.
+
+Every receiver of a link holds four flits per VC and returns one credit
+(valid and VC) for every flit it frees, at most one per cycle. A sender counts
+credits per VC from 4 after reset and never sends a flit without one. The
+router returns the credit from a register in the cycle after the flit leaves
+its buffer.
+
+Pipeline
+--------
+
+.. list-table:: Pipeline per hop
+   :header-rows: 1
+   :widths: 15 60 25
+
+   * - Cycle
+     - Work
+     - Register at its end
+   * - Stage 1
+     - Buffer write or bypass, output VC selection, VC allocation,
+       speculative switch allocation, lookahead table read
+     - Switch input register, crossbar selects
+   * - Stage 2
+     - Crossbar
+     - Output register (flit and next-hop route)
+   * - Link
+     - Wire only
+     - Input register of the next router
+
+A flit that finds its VC buffer empty takes part in stage 1 straight from the
+input register, and it is written to the buffer only if it does not leave.
+A head requests its output VC and the switch in the same cycle. A speculative
+switch grant is used only if VC allocation grants the same head in that cycle.
+At zero load both succeed on every hop.
+
+Zero-load latency is counted from the cycle a head is valid in the source
+interface's injection register (on ``local_in_flit_i`` or ``ap_in_flit_i``) to
+the cycle it is valid in the destination interface's ejection register, one
+cycle after it is on ``local_out_flit_o`` or ``ap_out_flit_o``. A route of h
+router-to-router links takes exactly 3h+4 cycles.
+
+The credit loop is five cycles, so one VC alone carries at most four flits in
+five cycles.
+
+Routing tables
+--------------
+
+The own table has one entry per destination node (64 entries), laid out as
+``cld_table_entry_t``. Every entry resets to zero, which makes every
+destination unroutable until software writes the tables.
+
+.. list-table:: Table entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - Request valid
+   * - [3:1]
+     - Request escape port
+   * - [4]
+     - Response valid
+   * - [7:5]
+     - Response escape port
+   * - [11:8]
+     - Adaptive mask (bit 8 north, 9 east, 10 south, 11 west)
+
+The router decodes configuration-bus accesses to its own node at offsets
+0x000 to 0x0FC, where offset 4d holds the entry of destination d. It answers
+every such access one cycle after it sees the request, with ack set, err clear,
+and the entry in rdata[11:0] on a read (rdata is zero on a write). A write to
+node n is also taken, in the same cycle and without an answer, by every router
+that has n as a neighbour, into its copy of n's table. Accesses to other
+offsets or nodes get no answer from the router. The router does not check
+drain itself, because the configuration block refuses table writes unless the
+network is drained.
+
+``dest_valid_o[d]`` is the request-valid bit of the own entry for destination
+d.
+
+Route resolution
+~~~~~~~~~~~~~~~~
+
+For a flit entering on a router-to-router port, the route comes from the link
+sideband. For a flit entering on the local port or an access-point port, the
+router reads its own table between the input pins and the input register. At
+the destination node the route is the header's destination port with an empty
+adaptive mask.
+
+In stage 1 the router reads, for the head that each input port sends, the
+entry for its destination in the copy of the chosen output port's neighbour,
+and puts the result in the route sideband. If that neighbour is the
+destination node, the sideband carries the destination port and an empty
+mask. Flits sent to the local port or an access point carry a zero route.
+
+Unroutable packets
+~~~~~~~~~~~~~~~~~~
+
+A head is unroutable at a router when any of these holds:
+
+- the entry is invalid for the packet's class (found by the lookahead read
+  one hop earlier, or by the own-table read at the local and access-point
+  inputs);
+- the escape port or a port of the adaptive mask is absent;
+- the node is not the destination and the escape port or an adaptive port
+  faces a region, or the escape port is local;
+- the node is the destination and the destination port is neither local nor
+  a port that faces a region.
+
+The router where the entry applies sinks the packet. It consumes every flit of
+the packet at one per cycle, returns their credits, and reports the head on
+``route_err_o`` for one cycle.
+
+.. list-table:: Route error report (``cld_route_err_t``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - One-cycle pulse in the cycle after the head is consumed
+   * - ``node``
+     - This router
+   * - ``in_port``
+     - Input port of the packet
+   * - ``dst``
+     - Destination endpoint from the head
+   * - ``rsp_class``
+     - 1 for a response VC
+
+At most one unroutable head is sunk per cycle, so every one is reported. Body
+flits of a sunk packet are consumed without a report.
+
+Output VC selection
+-------------------
+
+Every waiting head requests at most one output VC per cycle. Escape and
+express heads always request their own kind of VC, in their own class, on the
+escape port. A packet therefore never leaves the escape VCs once it has entered
+them, and express traffic only uses escape routes.
+
+An adaptive head considers the ports of its adaptive mask. At the destination
+the mask is empty and the head considers the adaptive VC of the ejection port
+(local or access point) instead. A port qualifies when its adaptive VC is
+grantable and has a credit. The head then:
+
+1. requests the adaptive VC of the qualifying port with the most credits
+   (the lowest port number on a tie);
+2. requests the escape VC on the escape port at once when no considered
+   adaptive VC is grantable at all;
+3. waits otherwise. Once the head has been at the front of its VC without an
+   output VC for the escape patience (``cfg_req_i.patience``, 4 after reset),
+   it requests the escape VC in every cycle in which no port qualifies.
+
+Selection uses the grantable flags and credit counts of the previous cycle.
+VC allocation checks the current state, so a stale choice only loses a cycle.
+
+VC allocation
+-------------
+
+One age arbiter per output VC grants among the input VCs that request it.
+Express requests rank above best-effort ones, and within a rank the oldest
+request wins. An output VC is grantable as follows:
+
+.. list-table:: Grantable output VCs
+   :header-rows: 1
+
+   * - Output VC
+     - Grantable when
+   * - Escape, express
+     - Free. The VC is held from the head being granted to the tail being
+       sent, and credits keep the next packet out of a full buffer.
+   * - Adaptive, router-to-router link
+     - Free and all four credits back, so the downstream buffer is empty
+   * - Adaptive, local or access-point link
+     - Free
+
+The empty-buffer rule keeps an adaptive head from sitting behind another
+packet's tail downstream, where it could not reach the front to fall back to
+escape. Ejection links are exempt because their receivers always drain.
+
+The fall-back of rule 2 above is what keeps one packet stream fast. With five-
+flit packets on one adaptive VC, the next head would otherwise wait for the
+last credit of the previous packet, which gives 0.5 flit per cycle. Instead the
+next head takes the escape VC at once, and successive packets alternate
+between the two VCs. Each packet then costs six cycles (four flits, one cycle
+waiting for the first credit, the tail), which is 0.83 flit per cycle. A
+packet that has taken escape stays there, and the escape VC alone carries 0.8
+flit per cycle, so the stream keeps this rate over many hops. Deadlock freedom
+is unchanged, because it rests on the escape channels alone.
+
+Switch allocation
+-----------------
+
+Switch allocation is separable and input first. Each input port picks one of
+its VCs, then each output port picks one of the input ports that chose it. A
+VC requests the switch when its front flit has a credit for its output VC. A
+waiting head requests it only when the output VC it asks for in that cycle is
+grantable and has a credit, so a head that waits for a held VC never takes
+the input port from the other VCs. Both stages
+rank requests in this order, with the oldest winning within a rank:
+
+1. express flits, speculative or not;
+2. best-effort flits of a packet that holds its output VC, and flits of a
+   packet being sunk;
+3. speculative best-effort heads.
+
+An arbiter's age order is only updated by a grant that is used. Express flits
+therefore win over best-effort flits in every switch cycle.
+
+Idle and drain
+--------------
+
+``idle_o`` is set one cycle after the input registers and all VC buffers are
+empty and every output VC is free with four credits. The drain handshake of
+the configuration block ANDs it over all nodes.
+
+Reset
+-----
+
+Reset clears every register of the router: the input and output registers,
+the buffers' pointers, the VC states, the credit counters (to 4), the
+arbiters and the tables. A router that leaves reset therefore routes nothing
+until its tables are written. The whole mesh shares one reset, and the
+network interfaces are reset with it, so credits on both ends of every link
+start full together.
+
+Mesh
+----
+
+``cld_mesh`` places a ``cld_router`` at every node that is not under a region
+and straps it with its node id, ``port_present`` and ``port_region`` from
+``cld_pkg``. One router module therefore serves every position.
+
+.. list-table:: ``cld_mesh`` ports
+   :header-rows: 1
+   :widths: 35 10 55
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``local_in_flit_i[n]``, ``local_in_credit_o[n]``
+     - in, out
+     - Injection link of the tile at node n
+   * - ``local_out_flit_o[n]``, ``local_out_credit_i[n]``
+     - out, in
+     - Ejection link of the tile at node n
+   * - ``ap_in_flit_i[a]``, ``ap_in_credit_o[a]``
+     - in, out
+     - Link from access point a into its router
+   * - ``ap_out_flit_o[a]``, ``ap_out_credit_i[a]``
+     - out, in
+     - Link from the router to access point a
+   * - ``cfg_req_i``
+     - in
+     - Configuration bus request, shared by all routers
+   * - ``cfg_rsp_o[n]``, ``dest_valid_o[n]``, ``idle_o[n]``, ``route_err_o[n]``
+     - out
+     - Per-node outputs of the router at node n
+
+Local ports are indexed by node id, and access points by the global number of
+``cld_pkg::ap_index``. Entries of a node under a region drive zero, except
+``idle_o``, which is one. Ports at the mesh edge are tied off. Every
+router-to-router link is a plain wire from one router's output register to the
+next router's input.
+
+Assertions
+----------
+
+Every router unit ends with concurrent assertions. Together they check that no
+credit count exceeds four and no flit is sent without a credit, that no VC
+buffer overflows, that one packet at a time holds an output VC from head to
+tail, that no head is interleaved into an open packet on a VC, that every
+arbiter grant is one-hot and goes to a requester, that no credit is returned
+for an empty VC, and that escape and express heads keep their VC kind and
+escape port.

@@ -1,0 +1,225 @@
+// Router input unit
+
+module cld_input_unit
+  import cld_pkg::*;
+#(
+    parameter type flit_t   = cld_flit_t,
+    parameter type credit_t = cld_credit_t
+) (
+    input logic clk_i,
+    // Assertions sample the reset in disable iff, which is not a second reset use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Link
+    input  flit_t   flit_i,
+    output credit_t credit_o,
+
+    // Front flit of every VC, taken from the buffer or bypassed from the input register
+    output logic  [NumVcs-1:0] front_valid_o,
+    output flit_t [NumVcs-1:0] front_flit_o,
+
+    // Per-VC state
+    output logic      [NumVcs-1:0]                    active_o,
+    output logic      [NumVcs-1:0]                    sink_o,
+    output cld_port_t [NumVcs-1:0]                    out_port_o,
+    output cld_vc_t   [NumVcs-1:0]                    out_vc_o,
+    output logic      [NumVcs-1:0][PatienceWidth-1:0] wait_count_o,
+
+    // Stage 1 results
+    input logic      [NumVcs-1:0] pop_i,
+    input logic      [NumVcs-1:0] alloc_i,
+    input cld_port_t [NumVcs-1:0] alloc_port_i,
+    input cld_vc_t   [NumVcs-1:0] alloc_vc_i,
+    input logic      [NumVcs-1:0] wait_i,
+
+    output logic idle_o
+);
+
+  localparam int unsigned LevelWidth = $clog2(VcDepth + 1);
+
+  typedef enum logic [1:0] {
+    VcIdle,
+    VcActive,
+    VcSink
+  } vc_state_e;
+
+  flit_t                                     in_q;
+  vc_state_e [NumVcs-1:0]                    state_q;
+  vc_state_e [NumVcs-1:0]                    state_d;
+  cld_port_t [NumVcs-1:0]                    out_port_q;
+  cld_vc_t   [NumVcs-1:0]                    out_vc_q;
+  logic      [NumVcs-1:0][PatienceWidth-1:0] wait_count_q;
+  credit_t                                   credit_q;
+  credit_t                                   credit_d;
+
+  logic      [NumVcs-1:0]                    buffer_valid;
+  flit_t     [NumVcs-1:0]                    buffer_flit;
+  logic      [NumVcs-1:0]                    push;
+  logic      [NumVcs-1:0]                    push_ready;
+  logic      [NumVcs-1:0]                    buffer_pop;
+  logic      [NumVcs-1:0][   LevelWidth-1:0] level;
+  logic      [NumVcs-1:0]                    in_here;
+
+  // Capture the link
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_q <= '0;
+    end else begin
+      in_q <= flit_i;
+    end
+  end
+
+  // Buffer each VC
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+    assign in_here[v] = in_q.valid && (in_q.vc == cld_vc_t'(v));
+    assign buffer_pop[v] = pop_i[v] && buffer_valid[v];
+
+    // A flit that finds its buffer empty and leaves at once is never written.
+    assign push[v] = in_here[v] && !(pop_i[v] && !buffer_valid[v]);
+
+    cld_fifo #(
+        .T(flit_t),
+        .DEPTH(VcDepth)
+    ) u_buffer (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(1'b0),
+        .push_valid_i(push[v]),
+        .push_ready_o(push_ready[v]),
+        .push_data_i(in_q),
+        .pop_valid_o(buffer_valid[v]),
+        .pop_ready_i(buffer_pop[v]),
+        .pop_data_o(buffer_flit[v]),
+        .level_o(level[v])
+    );
+
+    assign front_valid_o[v] = buffer_valid[v] || in_here[v];
+    assign front_flit_o[v]  = buffer_valid[v] ? buffer_flit[v] : in_q;
+  end
+
+  // Advance VC state
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      state_d[v] = state_q[v];
+      unique case (state_q[v])
+        VcIdle: begin
+          if (alloc_i[v] && !(pop_i[v] && front_flit_o[v].tail)) begin
+            state_d[v] = VcActive;
+          end else if (pop_i[v] && front_flit_o[v].route.unroutable && !front_flit_o[v].tail) begin
+            state_d[v] = VcSink;
+          end
+        end
+        VcActive, VcSink: begin
+          if (pop_i[v] && front_flit_o[v].tail) begin
+            state_d[v] = VcIdle;
+          end
+        end
+        default: state_d[v] = VcIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= {NumVcs{VcIdle}};
+      out_port_q   <= '0;
+      out_vc_q     <= '0;
+      wait_count_q <= '0;
+    end else begin
+      state_q <= state_d;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (alloc_i[v]) begin
+          out_port_q[v] <= alloc_port_i[v];
+          out_vc_q[v]   <= alloc_vc_i[v];
+        end
+        if (!wait_i[v]) begin
+          wait_count_q[v] <= '0;
+        end else if (wait_count_q[v] != '1) begin
+          wait_count_q[v] <= wait_count_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Return a credit for the flit that leaves
+  always_comb begin
+    credit_d = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (pop_i[v]) begin
+        credit_d.valid = 1'b1;
+        credit_d.vc = cld_vc_t'(v);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  // Outputs
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_state_out
+    assign active_o[v] = (state_q[v] == VcActive);
+    assign sink_o[v]   = (state_q[v] == VcSink);
+  end
+
+  assign out_port_o   = out_port_q;
+  assign out_vc_o     = out_vc_q;
+  assign wait_count_o = wait_count_q;
+  assign credit_o     = credit_q;
+  assign idle_o       = !in_q.valid && (buffer_valid == '0);
+
+`ifndef SYNTHESIS
+  // Track packets open at the input register
+  logic [NumVcs-1:0] arrival_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_open_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (in_here[v]) begin
+          arrival_open_q[v] <= !in_q.tail;
+        end
+      end
+    end
+  end
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_i))
+  else $error("cld_input_unit: more than one flit leaves in a cycle");
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[v] |-> front_valid_o[v])
+    else $error("cld_input_unit: credit returned for an empty VC");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push[v] |-> push_ready[v])
+    else $error("cld_input_unit: buffer overflow");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) level[v] <= LevelWidth'(VcDepth))
+    else $error("cld_input_unit: buffer level above depth");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     front_valid_o[v] && state_q[v] == VcIdle |-> front_flit_o[v].head)
+    else $error("cld_input_unit: body flit without a packet open on its VC");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     in_here[v] && in_q.head |-> !arrival_open_q[v])
+    else $error("cld_input_unit: head flit interleaved into an open packet");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     in_here[v] && !in_q.head |-> arrival_open_q[v])
+    else $error("cld_input_unit: body flit arrived with no packet open on its VC");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     alloc_i[v] |-> state_q[v] == VcIdle && front_valid_o[v])
+    else $error("cld_input_unit: output VC granted to a VC without a waiting head");
+  end
+`endif
+
+endmodule

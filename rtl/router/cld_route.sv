@@ -1,0 +1,285 @@
+// Routing tables and port selection
+
+module cld_route
+  import cld_pkg::*;
+#(
+    parameter cld_cfg_t CFG = CldDefaultCfg,
+    parameter type flit_t = cld_flit_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Position straps
+    input cld_node_t                node_id_i,
+    input logic      [NumPorts-1:0] port_present_i,
+    input logic      [NumPorts-1:0] port_region_i,
+
+    // Configuration
+    // The router starts no packets, so it has no use for the drain level.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cld_cfgbus_req_t                cfg_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output cld_cfgbus_rsp_t                cfg_rsp_o,
+    output logic            [MaxNodes-1:0] dest_valid_o,
+
+    // Route of each arriving flit, resolved before the input register
+    input  flit_t      [NumPorts-1:0] in_flit_i,
+    output cld_route_t [NumPorts-1:0] in_route_o,
+
+    // Lookahead for the flit each input port sends
+    input  cld_endpoint_t [NumPorts-1:0] next_dst_i,
+    input  cld_port_t     [NumPorts-1:0] next_port_i,
+    input  logic          [NumPorts-1:0] next_rsp_i,
+    output cld_route_t    [NumPorts-1:0] next_route_o,
+
+    // Output VC selection for waiting heads
+    input  logic       [NumPorts-1:0][NumVcs-1:0]                    head_i,
+    input  cld_route_t [NumPorts-1:0][NumVcs-1:0]                    head_route_i,
+    input  logic       [NumPorts-1:0][NumVcs-1:0][PatienceWidth-1:0] wait_count_i,
+    input  logic       [NumPorts-1:0][NumVcs-1:0]                    out_grantable_i,
+    input  logic       [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit_i,
+    output logic       [NumPorts-1:0][NumVcs-1:0]                    req_valid_o,
+    output cld_port_t  [NumPorts-1:0][NumVcs-1:0]                    req_port_o,
+    output cld_vc_t    [NumPorts-1:0][NumVcs-1:0]                    req_vc_o
+);
+
+  localparam int unsigned EntryIndexWidth = $clog2(MaxNodes);
+  localparam logic [CfgOffsetWidth-1:0] TableLimit = 12'h100;
+
+  cld_table_entry_t [       MaxNodes-1:0]                                table_q;
+  cld_table_entry_t [        NumDirs-1:0][MaxNodes-1:0]                  copy_q;
+  cld_node_t        [        NumDirs-1:0]                                neighbour_id;
+  logic             [        NumDirs-1:0]                                neighbour_router;
+  logic             [       NumPorts-1:0]                                ejection;
+  logic                                                                  table_access;
+  logic             [EntryIndexWidth-1:0]                                entry_index;
+  cld_cfgbus_rsp_t                                                       cfg_rsp_q;
+  logic             [  PatienceWidth-1:0]                                patience_q;
+  logic             [       NumPorts-1:0][  NumVcs-1:0]                  sel_grantable_q;
+  logic             [       NumPorts-1:0][  NumVcs-1:0][CreditWidth-1:0] sel_credit_q;
+
+  // Derive neighbours from the straps
+  // A neighbour id is only used when that port is present, so wrap-around is harmless.
+  assign neighbour_id[PortNorth] = node_id_i + cld_node_t'(CFG.mesh_x);
+  assign neighbour_id[PortEast]  = node_id_i + cld_node_t'(1);
+  assign neighbour_id[PortSouth] = node_id_i - cld_node_t'(CFG.mesh_x);
+  assign neighbour_id[PortWest]  = node_id_i - cld_node_t'(1);
+
+  for (genvar d = 0; d < NumDirs; d++) begin : gen_neighbour
+    assign neighbour_router[d] = port_present_i[d] && !port_region_i[d];
+  end
+
+  assign ejection = {1'b1, port_region_i[NumDirs-1:0]};
+
+  // Decode configuration accesses
+  assign table_access = cfg_req_i.valid && (cfg_req_i.offset < TableLimit);
+  assign entry_index = cfg_req_i.offset[2+:EntryIndexWidth];
+
+  // Write own table and neighbour copies
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= '0;
+      copy_q  <= '0;
+    end else if (table_access && cfg_req_i.write) begin
+      if (cfg_req_i.node == node_id_i) begin
+        table_q[entry_index] <= cld_table_entry_t'(cfg_req_i.wdata[TableEntryWidth-1:0]);
+      end
+      for (int d = 0; d < NumDirs; d++) begin
+        if (neighbour_router[d] && cfg_req_i.node == neighbour_id[d]) begin
+          copy_q[d][entry_index] <= cld_table_entry_t'(cfg_req_i.wdata[TableEntryWidth-1:0]);
+        end
+      end
+    end
+  end
+
+  // Answer accesses to own table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_rsp_q <= '0;
+    end else begin
+      cfg_rsp_q <= '0;
+      if (table_access && cfg_req_i.node == node_id_i) begin
+        cfg_rsp_q.ack <= 1'b1;
+        if (!cfg_req_i.write) begin
+          cfg_rsp_q.rdata <= RegWidth'(table_q[entry_index]);
+        end
+      end
+    end
+  end
+
+  assign cfg_rsp_o = cfg_rsp_q;
+
+  for (genvar n = 0; n < MaxNodes; n++) begin : gen_dest_valid
+    assign dest_valid_o[n] = table_q[n].req_valid;
+  end
+
+  // Resolve arriving routes
+  // The local and access-point ports have no upstream router, so their route comes
+  // from the own table here, between the pins and the input register.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      cld_endpoint_t    dst;
+      cld_table_entry_t entry;
+      cld_route_t       route;
+      logic             rsp;
+      logic             at_dest;
+      logic             escape_ok;
+
+      dst     = cld_endpoint_t'(in_flit_i[p].payload[EndpointWidth-1:0]);
+      rsp     = in_flit_i[p].vc >= VcRspEscape;
+      at_dest = (dst.node == node_id_i);
+      entry   = table_q[dst.node];
+
+      if (p == int'(PortLocal) || port_region_i[p]) begin
+        if (at_dest) begin
+          route = '{unroutable: 1'b0, adaptive: '0, escape: dst.port};
+        end else begin
+          route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
+          route.adaptive   = entry.adaptive;
+          route.escape     = rsp ? entry.rsp_escape : entry.req_escape;
+        end
+      end else begin
+        route = in_flit_i[p].route;
+      end
+
+      // Check the route against the ports that exist here
+      if (route.escape >= cld_port_t'(NumPorts)) begin
+        escape_ok = 1'b0;
+      end else if (at_dest) begin
+        escape_ok = port_present_i[route.escape] && ejection[route.escape];
+      end else begin
+        escape_ok = port_present_i[route.escape] && !ejection[route.escape];
+      end
+
+      if (!escape_ok ||
+          (route.adaptive & (~port_present_i[NumDirs-1:0] | port_region_i[NumDirs-1:0])) != '0) begin
+        route.unroutable = 1'b1;
+      end
+
+      in_route_o[p] = route;
+    end
+  end
+
+  // Read the next router's entry
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      cld_table_entry_t entry;
+      cld_node_t        next_node;
+      entry           = '0;
+      next_node       = '0;
+      next_route_o[p] = '0;
+      if (next_port_i[p] < cld_port_t'(NumDirs)) begin
+        entry     = copy_q[next_port_i[p][1:0]][next_dst_i[p].node];
+        next_node = neighbour_id[next_port_i[p][1:0]];
+        if (next_dst_i[p].node == next_node) begin
+          next_route_o[p].escape = next_dst_i[p].port;
+        end else begin
+          next_route_o[p].unroutable = next_rsp_i[p] ? !entry.rsp_valid : !entry.req_valid;
+          next_route_o[p].adaptive   = entry.adaptive;
+          next_route_o[p].escape     = next_rsp_i[p] ? entry.rsp_escape : entry.req_escape;
+        end
+      end
+    end
+  end
+
+  // Sample output state for selection
+  // Selection works on state one cycle old to keep it off the allocation path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patience_q      <= PatienceWidth'(4);
+      sel_grantable_q <= '0;
+      sel_credit_q    <= '0;
+    end else begin
+      patience_q      <= cfg_req_i.patience;
+      sel_grantable_q <= out_grantable_i;
+      sel_credit_q    <= out_credit_i;
+    end
+  end
+
+  // Select an output VC for each waiting head
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        logic      [    NumDirs-1:0] mask;
+        cld_port_t                   escape;
+        cld_vc_t                     class_base;
+        cld_vc_t                     adaptive_vc;
+        logic      [   NumPorts-1:0] candidate;
+        logic      [   NumPorts-1:0] qualifies;
+        logic                        any_grantable;
+        logic      [CreditWidth-1:0] best_credit;
+        cld_port_t                   best_port;
+
+        mask        = head_route_i[p][v].adaptive;
+        escape      = head_route_i[p][v].escape;
+        class_base  = (v >= int'(VcRspEscape)) ? VcRspEscape : VcReqEscape;
+        adaptive_vc = class_base + cld_vc_t'(1);
+
+        // Adaptive ports, or the adaptive VC of the ejection port at the destination
+        candidate   = {1'b0, mask};
+        if (escape < cld_port_t'(NumPorts) && ejection[escape] && mask == '0) begin
+          candidate[escape] = 1'b1;
+        end
+
+        any_grantable = 1'b0;
+        best_credit   = '0;
+        best_port     = '0;
+        for (int o = 0; o < NumPorts; o++) begin
+          qualifies[o] = candidate[o] && sel_grantable_q[o][adaptive_vc] &&
+              (sel_credit_q[o][adaptive_vc] != '0);
+          if (candidate[o] && sel_grantable_q[o][adaptive_vc]) begin
+            any_grantable = 1'b1;
+          end
+          if (qualifies[o] && sel_credit_q[o][adaptive_vc] > best_credit) begin
+            best_credit = sel_credit_q[o][adaptive_vc];
+            best_port   = cld_port_t'(o);
+          end
+        end
+
+        req_valid_o[p][v] = 1'b0;
+        req_port_o[p][v]  = escape;
+        req_vc_o[p][v]    = cld_vc_t'(v);
+
+        if (head_i[p][v]) begin
+          if (cld_vc_t'(v) != adaptive_vc) begin
+            req_valid_o[p][v] = 1'b1;
+          end else if (qualifies != '0) begin
+            req_valid_o[p][v] = 1'b1;
+            req_port_o[p][v]  = best_port;
+            req_vc_o[p][v]    = adaptive_vc;
+
+            // Fall back at once when no adaptive VC can be granted at all, so a lone
+            // stream alternates between the adaptive and escape VCs.
+          end else if (!any_grantable || wait_count_i[p][v] >= patience_q) begin
+            req_valid_o[p][v] = 1'b1;
+            req_vc_o[p][v]    = class_base;
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_checks
+    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       req_valid_o[p][v] |-> req_port_o[p][v] < cld_port_t'(NumPorts))
+      else $error("cld_route: request to a port that does not exist");
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       req_valid_o[p][v] && v != int'(VcReqAdaptive) && v != int'(VcRspAdaptive)
+                       |-> req_vc_o[p][v] == cld_vc_t'(v) && req_port_o[p][v] == head_route_i[p][v].escape)
+      else $error("cld_route: escape or express head left its own VC kind or escape port");
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       req_valid_o[p][v] |-> (req_vc_o[p][v] >= VcRspEscape) == (v >= int'(VcRspEscape)))
+      else $error("cld_route: request crosses the message classes");
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rsp_q.ack |-> !cfg_rsp_q.err)
+  else $error("cld_route: table access refused");
+`endif
+
+endmodule

@@ -1,0 +1,250 @@
+// Switch allocator and crossbar
+
+module cld_sw_alloc_xbar
+  import cld_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = NumPorts,
+    parameter type flit_t = cld_flit_t,
+    localparam int unsigned LevelWidth = 2
+) (
+    input logic clk_i,
+    // Assertions sample the reset in disable iff, which is not a second reset use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Requests per input VC
+    input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_i,
+    input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_spec_i,
+    input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_sink_i,
+    input logic      [NUM_PORTS-1:0][NumVcs-1:0][LevelWidth-1:0] req_level_i,
+    input cld_port_t [NUM_PORTS-1:0][NumVcs-1:0]                 req_port_i,
+    input cld_vc_t   [NUM_PORTS-1:0][NumVcs-1:0]                 req_vc_i,
+    input flit_t     [NUM_PORTS-1:0][NumVcs-1:0]                 front_flit_i,
+
+    // VC allocation of the same cycle, for speculative heads
+    input logic [NUM_PORTS-1:0][NumVcs-1:0] vc_gnt_i,
+
+    // Winner of each input port, and its next-hop route
+    output logic       [NUM_PORTS-1:0][NumVcs-1:0] win_o,
+    input  cld_route_t [NUM_PORTS-1:0]             next_route_i,
+
+    // Flits leaving the input VCs
+    output logic [NUM_PORTS-1:0][NumVcs-1:0] pop_o,
+
+    // Flits leaving each output port
+    output logic    [NUM_PORTS-1:0] sent_o,
+    output cld_vc_t [NUM_PORTS-1:0] sent_vc_o,
+    output logic    [NUM_PORTS-1:0] sent_head_o,
+    output logic    [NUM_PORTS-1:0] sent_tail_o,
+
+    // Output register
+    output flit_t [NUM_PORTS-1:0] out_flit_o
+);
+
+  localparam int unsigned Levels = 3;
+
+  logic      [NUM_PORTS-1:0][    NumVcs-1:0]                 input_gnt;
+  logic      [NUM_PORTS-1:0]                                 input_any;
+  logic      [NUM_PORTS-1:0]                                 win_spec;
+  logic      [NUM_PORTS-1:0]                                 win_sink;
+  logic      [NUM_PORTS-1:0]                                 win_vc_ok;
+  logic      [NUM_PORTS-1:0][LevelWidth-1:0]                 win_level;
+  cld_port_t [NUM_PORTS-1:0]                                 win_port;
+  cld_vc_t   [NUM_PORTS-1:0]                                 win_vc;
+  flit_t     [NUM_PORTS-1:0]                                 win_flit;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 output_req;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0][LevelWidth-1:0] output_level;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 output_gnt;
+  logic      [NUM_PORTS-1:0]                                 input_sent;
+  logic      [NUM_PORTS-1:0]                                 input_used;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 select_d;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 select_q;
+  flit_t     [NUM_PORTS-1:0]                                 switch_d;
+  flit_t     [NUM_PORTS-1:0]                                 switch_q;
+  flit_t     [NUM_PORTS-1:0]                                 out_d;
+  flit_t     [NUM_PORTS-1:0]                                 out_q;
+
+  // Check parameters
+  if (NUM_PORTS < 2 || NUM_PORTS > 6) begin : gen_size_check
+    $error("cld_sw_alloc_xbar supports 2 to 6 ports");
+  end
+
+  // Pick one VC per input port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_input_arb
+    cld_arb_prio_age #(
+        .N(NumVcs),
+        .LEVELS(Levels)
+    ) u_arb (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .req_i(req_i[p]),
+        .level_i(req_level_i[p]),
+        .gnt_o(input_gnt[p]),
+        .update_i(input_used[p])
+    );
+
+    assign input_any[p] = |input_gnt[p];
+  end
+
+  // Collect the winner of each input port
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      win_spec[p]  = 1'b0;
+      win_sink[p]  = 1'b0;
+      win_vc_ok[p] = 1'b0;
+      win_level[p] = '0;
+      win_port[p]  = '0;
+      win_vc[p]    = '0;
+      win_flit[p]  = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (input_gnt[p][v]) begin
+          win_spec[p]  = req_spec_i[p][v];
+          win_sink[p]  = req_sink_i[p][v];
+          win_vc_ok[p] = vc_gnt_i[p][v];
+          win_level[p] = req_level_i[p][v];
+          win_port[p]  = req_port_i[p][v];
+          win_vc[p]    = req_vc_i[p][v];
+          win_flit[p]  = front_flit_i[p][v];
+        end
+      end
+    end
+  end
+
+  assign win_o = input_gnt;
+
+  // Request output ports
+  always_comb begin
+    output_req   = '0;
+    output_level = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (input_any[p] && !win_sink[p] && int'(win_port[p]) < NUM_PORTS) begin
+        output_req[win_port[p]][p]   = 1'b1;
+        output_level[win_port[p]][p] = win_level[p];
+      end
+    end
+  end
+
+  // Pick one input per output port
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_output_arb
+    cld_arb_prio_age #(
+        .N(NUM_PORTS),
+        .LEVELS(Levels)
+    ) u_arb (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .req_i(output_req[o]),
+        .level_i(output_level[o]),
+        .gnt_o(output_gnt[o]),
+        .update_i(sent_o[o])
+    );
+  end
+
+  // Keep a speculative grant only if its output VC was granted too
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      input_sent[p] = 1'b0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (output_gnt[o][p]) begin
+          input_sent[p] = !win_spec[p] || win_vc_ok[p];
+        end
+      end
+      input_used[p] = input_sent[p] || (input_any[p] && win_sink[p]);
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_pop
+    assign pop_o[p] = input_used[p] ? input_gnt[p] : '0;
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      sent_o[o]      = 1'b0;
+      sent_vc_o[o]   = '0;
+      sent_head_o[o] = 1'b0;
+      sent_tail_o[o] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        select_d[o][p] = output_gnt[o][p] && input_sent[p];
+        if (select_d[o][p]) begin
+          sent_o[o]      = 1'b1;
+          sent_vc_o[o]   = win_vc[p];
+          sent_head_o[o] = win_flit[p].head;
+          sent_tail_o[o] = win_flit[p].tail;
+        end
+      end
+    end
+  end
+
+  // Load the switch input registers
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      switch_d[p]       = win_flit[p];
+      switch_d[p].valid = input_sent[p];
+      switch_d[p].vc    = win_vc[p];
+      if (win_flit[p].head) begin
+        switch_d[p].route = next_route_i[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+      switch_q <= '0;
+    end else begin
+      select_q <= select_d;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (input_sent[p]) begin
+          switch_q[p] <= switch_d[p];
+        end else begin
+          switch_q[p].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cross to the output registers
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      out_d[o] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (select_q[o][p]) begin
+          out_d[o] = switch_q[p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else begin
+      out_q <= out_d;
+    end
+  end
+
+  assign out_flit_o = out_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_output_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select_d[o]))
+    else $error("cld_sw_alloc_xbar: two inputs switched to one output");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (output_gnt[o] & ~output_req[o]) == '0)
+    else $error("cld_sw_alloc_xbar: output granted to an input that did not request");
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_input_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(input_gnt[p]))
+    else $error("cld_sw_alloc_xbar: two VCs of one input granted");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (input_gnt[p] & ~req_i[p]) == '0)
+    else $error("cld_sw_alloc_xbar: input VC granted without a request");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o[p]))
+    else $error("cld_sw_alloc_xbar: two flits leave one input");
+  end
+`endif
+
+endmodule

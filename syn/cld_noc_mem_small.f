@@ -1,0 +1,2 @@
+-f rtl/cld_noc_mem.f
+syn/cld_noc_mem_small.sv
