@@ -12,10 +12,15 @@ MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.
 
 all: lint test elab
 
-# Lint the shipped build with Verilator and slang
+# Lint the shipped build with Verilator and slang. Verilator and Yosys expand
+# every router instance, so they read the build at the small configuration,
+# which contains every module; slang reads the default configuration.
+SMALL_TOP = cld_noc_mem_small
+SMALL_FILELIST = syn/$(SMALL_TOP).f
+
 lint:
-	@echo "[lint] verilator -Wall $(FILELIST)"
-	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(FILELIST) --top-module $(TOP)
+	@echo "[lint] verilator -Wall $(SMALL_FILELIST)"
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SMALL_FILELIST) --top-module $(SMALL_TOP)
 	@echo "[lint] slang $(FILELIST)"
 	slang --quiet -f $(FILELIST) --top $(TOP)
 
@@ -31,8 +36,8 @@ measure:
 # Elaborate in Yosys and look for latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
-	@echo "[elab] yosys read_slang $(FILELIST)"
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl -- $(FILELIST) $(TOP)
+	@echo "[elab] yosys read_slang $(SMALL_FILELIST)"
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl -- $(SMALL_FILELIST) $(SMALL_TOP)
 
 # Model-check the ordering protocol (rumur from Debian)
 model:

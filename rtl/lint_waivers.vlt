@@ -5,3 +5,7 @@ lint_off -rule UNUSEDPARAM -file "*cld_pkg.sv"
 
 // Topology functions take the whole configuration struct and read only the fields they need
 lint_off -rule UNUSEDSIGNAL -file "*cld_pkg.sv"
+
+// Tile resets enter the crossing FIFOs, which combine the raw resets of both
+// domains, and assertions sample resets in their disable conditions
+lint_off -rule SYNCASYNCNET -file "*cld_noc_mem*"

@@ -46,7 +46,8 @@ module cld_noc_mem
       .rst_no(rst_noc_sync_n)
   );
 
-  // Mesh
+  // Mesh; local-port entries of nodes under a region are tied off and unread
+  /* verilator lint_off UNUSEDSIGNAL */
   flit_t [Nodes-1:0] local_in_flit;
   credit_t [Nodes-1:0] local_in_credit;
   flit_t [Nodes-1:0] local_out_flit;
@@ -60,6 +61,7 @@ module cld_noc_mem
   cld_cfgbus_rsp_t [Nodes-1:0] ni_cfg_rsp;
   cld_cfgbus_rsp_t [Nodes-1:0] node_cfg_rsp;
   logic [Nodes-1:0][MaxNodes-1:0] dest_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Nodes-1:0] router_idle;
   logic [Nodes-1:0] ni_idle;
   logic [NumAps-1:0] targ_idle;
