@@ -1,0 +1,295 @@
+Top-level verification
+======================
+
+The memory build is verified at its ports by one testbench, ``cld_top_tb``,
+built twice. The small build uses ``CldSmallCfg`` (a 4x4 mesh with one 2x2
+region in the middle, 12 tiles, 8 access points and 2 region AXI ports) and
+carries the random and reset runs. The default build uses ``CldDefaultCfg``
+(8x8, both regions) for the smoke tests, the route around the west region and
+the interface-bandwidth measurement. The testbench folders are ``dv/top_small``
+and ``dv/top``. They share the source in ``dv/top`` and ``dv/common`` and differ
+only in the ``CLD_SMALL`` define of their ``tb.f``.
+
+Testbench
+---------
+
+Every tile port is driven by a tile master, every region AXI port is answered
+by a region slave, and one APB master programs the registers. The models are
+plain SystemVerilog classes in ``dv/common/cld_tb_pkg.sv`` that reach the
+ports through the interfaces in ``dv/common/cld_tb_if.sv``. Each model drives
+its outputs 1 ps after the rising edge of its clock and samples the handshakes
+at the falling edge, so it never races the design. The network clock has a
+2083 ps period and the tile clock a 1667 ps period with an unrelated phase.
+
+.. list-table:: Bus-functional models
+   :header-rows: 1
+
+   * - Model
+     - Behaviour
+   * - ``cld_tile_master``
+     - AXI4 master with 128-bit data. It issues FIXED, INCR and WRAP bursts of
+       every size and length, random strobes, exclusive requests and random
+       AxQOS, AxCACHE and AxPROT. Valid gaps on AW, W and AR and ready stalls
+       on B and R are set in percent. W beats may go with their AW or only
+       after it was accepted.
+   * - ``cld_region_slave``
+     - AXI4 slave with 256-bit data over the model's region memory. It has a
+       configurable latency with random jitter, ready stalls on AW, W and AR,
+       valid gaps on R and B, read interleaving depth one, and in-order or
+       shuffled completion across IDs that keeps per-ID order. Words marked in
+       the model answer SLVERR and are not written.
+   * - ``cld_apb_master``
+     - APB4 master with a PREADY timeout.
+
+The region slave checks every request against the region-port rules of the
+interface specification. A request must be an INCR burst of 32-byte beats,
+one to four beats long, inside one 128-byte block and inside the region's
+window, with AxLOCK clear.
+
+Reference model
+---------------
+
+The C model is reached over DPI. ``dv/model/cld_mem.c`` holds a byte memory
+of every region window, the address decode, the access-point tables of every
+interface and the request-valid bit of every routing-table entry, and it
+predicts every response. ``dv/model/cld_topo.c`` and ``dv/model/cld_route.c``
+build the escape-only default tables from the all-to-all graph and check them
+before you load them. Unwritten bytes hold a fixed hash of their address in
+both the reference memory and the region memory.
+
+A tile master predicts a burst when its AR or AW handshake completes.
+
+- An address outside every window gives DECERR.
+- A part whose access point sits at a node without a valid request entry in
+  the source router's table gives DECERR.
+- A WRAP burst with a length other than 2, 4, 8 or 16, an unaligned WRAP
+  start, or a size above 16 bytes gives SLVERR on the whole burst.
+- A read beat from a 32-byte word marked as a region error gives SLVERR. A
+  write that touches such a word gives SLVERR on B.
+- Exclusive requests give OKAY, never EXOKAY.
+- Read data comes from the reference memory on the beat's byte lanes.
+- BRESP is the most severe part, DECERR over SLVERR over OKAY.
+
+Writes enter the reference memory when their B arrives. To keep exact data
+checks, a tile master starts a burst only when it cannot overlap a live write
+of the same tile, and every tile uses its own address slice. Bytes written by
+a burst that a reset cut short become unknown and are not compared until they
+are written again.
+
+Responses are matched per ID in request order. A B or R beat with no burst
+outstanding on its ID, a wrong RLAST, a wrong response or a wrong byte is an
+error. Each run has a cycle limit, and a watchdog fails the run when bursts
+are outstanding and none completes for 40,000 network cycles. Every run ends
+with a line that contains PASS or FAIL, and a failing run exits non-zero.
+
+Running the tests
+-----------------
+
+``make test`` builds both folders and runs their ``tests.txt`` lists with
+random initial state, assertions on and seed 1. To run one test by hand, you
+build the folder as the Makefile does and pass the test's plusargs.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert --x-initial unique --x-assign unique \
+     -Wno-fatal -O2 -f dv/top_small/tb.f -Mdir build/top_small
+   build/top_small/Vtb +verilator+rand+reset+2 +verilator+seed+1 +test=random +seed=2
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+test=``
+     - ``smoke``
+     - Test to run
+   * - ``+seed=``
+     - 1
+     - Seed of every model's generator
+   * - ``+count=``
+     - 40
+     - Random bursts per tile
+   * - ``+max_live=``
+     - 6
+     - Bursts outstanding per tile in random runs
+   * - ``+error_pct=``
+     - 0
+     - Share of random bursts that are unmapped or forbidden
+   * - ``+gap=``, ``+stall=``
+     - 10, 10
+     - Valid gaps and ready stalls in percent on every channel
+   * - ``+max_cycles=``
+     - 2,000,000
+     - Network-cycle limit
+
+Tests
+-----
+
+Every test except ``registers`` first waits for STATUS.DRAINED, loads the
+escape-only tables, and clears DRAIN. The small build loads every entry. The
+default build loads only the entries on the escape routes between the tiles
+its test uses and the access points of their regions, because the 3,136
+entries of the full mesh take about 22,000 network cycles over APB. A tile
+whose route is not loaded gets DECERR, which the model predicts.
+
+.. list-table:: Small configuration (``dv/top_small``)
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``registers``
+     - ID and CONFIG, reset values of the global and node registers and of
+       the access-point tables, PSLVERR and zero data for undecoded spaces,
+       offsets and region nodes, refusal of table writes unless drained, and
+       refusal of an access-point entry at or above the region's count.
+   * - ``smoke``
+     - One 128-byte write and read-back per tile.
+   * - ``bursts``
+     - Write and read-back of 220 burst shapes spread over every tile: at
+       each size from 1 to 16 bytes, FIXED bursts of all 16 lengths, WRAP
+       bursts of every legal length wrapping after the first beat and before
+       the last, and INCR bursts of 1 to 17, 32, 64, 128 and 256 beats with
+       unaligned starts and random strobes. Tile 0 adds a whole 4 KiB write
+       and read.
+   * - ``reverse_order``
+     - Same-ID reads to a slow access point (300-cycle region latency) and a
+       fast one (1 cycle) return in issue order, also for one burst that
+       spans both.
+   * - ``errors``
+     - DECERR for unmapped reads and writes, SLVERR for forbidden WRAP lengths,
+       unaligned WRAP starts and 32-byte transfers, an exclusive read and
+       write answered OKAY with the data written, SLVERR on the region words
+       that answered it, and DECERR with an UNROUTE log and IRQ_STATUS bit 1
+       after one table entry at the source router was cleared while drained.
+   * - ``ap_spread``
+     - Reads with every value of address bits 9 to 7 reach the region port
+       of the access point the reset table names. With all entries set to the
+       last access point every read reaches that port. Writes of out-of-range
+       entries are refused.
+   * - ``ordering``
+     - One tile writes a rising count to one address while another reads it
+       with one ID, with FIXED bursts among the reads. No read sees the count
+       go backwards.
+   * - ``drain``
+     - DRAIN set with traffic in flight and 200-cycle regions. STATUS.DRAINED
+       never reads 1 while a region owes a response, and no request reaches a
+       region after it reads 1. A router table is rewritten while drained and
+       traffic resumes. DRAIN is then set again while fresh injection races
+       it.
+   * - ``tile_reset``
+     - Tile 1 is reset with W beats of a 1 KiB write still owed, then again
+       with a 4 KiB read partly returned. The other tiles keep running. A
+       same-ID read is driven in the first tile cycle after each reset and
+       must complete with correct data.
+   * - ``network_reset``
+     - The network is reset with W beats owed and a read partly returned.
+       Every burst outstanding at the reset ends with its expected response or
+       SLVERR. A read driven in the first cycle after the reset completes
+       once the tables are reloaded and DRAIN is cleared.
+   * - ``random_seed1``, ``random_seed2``
+     - Random bursts on every tile with 5% unmapped or forbidden bursts,
+       shuffled region completion and latency jitter.
+   * - ``backpressure``
+     - Random bursts with 50% valid gaps and ready stalls on every channel
+       of every tile and region port.
+
+.. list-table:: Default configuration (``dv/top``)
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - One 128-byte write and read-back per region from tiles 0, 18, 36 and 54.
+   * - ``west_around``
+     - The tile beside the south end of the west region uses the access point
+       at its north end, and the reverse. Both routes must go around the
+       region.
+   * - ``ap_spread``
+     - As in the small build, for both regions.
+   * - ``bandwidth``
+     - The tile at (6,3) streams 128-byte reads (INCR, 8 beats of 16 bytes,
+       IDs 0 to 7, up to 48 outstanding) from the center-region access point
+       at (2,3) with a region that never stalls. R bytes are counted over
+       8,000 tile cycles after 3,000 cycles of warm-up. The test fails below
+       14.4 bytes per tile cycle (90% of 9.6 GB/s).
+
+Cover points
+------------
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Each burst type, every size 1 to 16 bytes, every FIXED and WRAP length
+     - ``bursts``
+   * - INCR lengths 1 to 17 and 32 to 256, 4 KiB bursts, unaligned starts
+     - ``bursts``, random runs
+   * - Narrow WRAP across the 128-to-256-bit converter
+     - ``bursts``
+   * - Same ID on two access points, later one answered first
+     - ``reverse_order``
+   * - DECERR unmapped, DECERR unroutable, SLVERR forbidden, SLVERR region
+     - ``errors``, ``random_seed1``
+   * - Exclusive read and write
+     - ``errors``, random runs
+   * - Stalls on every channel of every port
+     - ``backpressure``
+   * - Tile reset with W owed, tile reset mid-read
+     - ``tile_reset``
+   * - Network reset with W owed and mid-read
+     - ``network_reset``
+   * - Access in the first cycle after each reset
+     - ``tile_reset``, ``network_reset``
+   * - DRAINED read while a region owes a response
+     - ``drain``
+   * - Table rewrite while drained, then traffic
+     - ``drain``
+   * - Every access-point table entry of every region
+     - ``ap_spread``
+   * - Route around the west region
+     - ``west_around``
+
+Results
+-------
+
+The small build was run on the working tree of the design in which the tile
+ports and the configuration block answer but no request yet reaches a region
+port. The default build was not run, because its build did not complete on the
+shared machine, so the bandwidth target is not yet measured.
+
+.. list-table:: Small build, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Random initial state
+     - Zero initial state
+   * - ``registers``
+     - fails, asynchronous FIFO assertion at the first network edge
+     - passes in 324 network cycles
+   * - ``errors``
+     - fails, same assertion
+     - locally answered DECERR and SLVERR pass, then the first read to a
+       region stalls
+   * - every other test
+     - fails, same assertion
+     - the first request to a region stalls and the watchdog ends the run
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Measurement
+     - Target
+     - Result
+   * - Interface bandwidth, ``dv/top`` ``bandwidth``
+     - at least 14.4 bytes per tile cycle
+     - not measured
+   * - Simulation speed of the small build
+     -
+     - about 450 network cycles per second
+
+At that speed the small list needs about 70,000 network cycles once the
+network delivers, which is close to the four-minute budget. Each test
+therefore keeps its burst counts small, and you can raise ``+count=`` for
+longer random runs outside CI.

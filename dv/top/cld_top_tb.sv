@@ -1,0 +1,1221 @@
+// Memory build top-level testbench
+
+module cld_top_tb;
+  import cld_pkg::*;
+  import cld_tb_pkg::*;
+
+`ifdef CLD_SMALL
+  localparam cld_cfg_t CFG = CldSmallCfg;
+`else
+  localparam cld_cfg_t CFG = CldDefaultCfg;
+`endif
+
+  localparam int NumTiles = num_tiles(CFG);
+  localparam int NumAxiPorts = num_axi_ports_total(CFG);
+  localparam int NumNodes = num_nodes(CFG);
+  localparam int NumRegions = CFG.num_regions;
+  localparam logic [ApbAddrWidth-1:0] RegId = 24'h00_0000;
+  localparam logic [ApbAddrWidth-1:0] RegConfig = 24'h00_0004;
+  localparam logic [ApbAddrWidth-1:0] RegCtrl = 24'h00_0008;
+  localparam logic [ApbAddrWidth-1:0] RegStatus = 24'h00_000c;
+  localparam logic [ApbAddrWidth-1:0] RegPatience = 24'h00_0010;
+  localparam logic [ApbAddrWidth-1:0] RegIrqStatus = 24'h00_0014;
+  localparam logic [ApbAddrWidth-1:0] RegIrqEnable = 24'h00_0018;
+  localparam logic [ApbAddrWidth-1:0] RegRouteErr = 24'h00_001c;
+  localparam logic [ApbAddrWidth-1:0] RegUnroute = 24'h00_0020;
+  localparam logic [AddrWidth-1:0] UnmappedBase = 32'h2000_0000;
+  localparam int StallLimit = 20000;
+
+  logic clk_noc;
+  logic clk_tile;
+  logic rst_noc_n;
+  logic [NumTiles-1:0] rst_tile_n;
+  cld_tile_req_t [NumTiles-1:0] tile_req;
+  cld_tile_rsp_t [NumTiles-1:0] tile_rsp;
+  cld_region_req_t [NumAxiPorts-1:0] region_req;
+  cld_region_rsp_t [NumAxiPorts-1:0] region_rsp;
+  cld_apb_req_t apb_req;
+  cld_apb_rsp_t apb_rsp;
+  logic irq;
+
+  string test_name;
+  int unsigned seed;
+  longint max_cycles;
+  longint noc_cycle;
+  longint tile_cycle;
+  longint last_progress_cycle;
+  int last_progress_count;
+
+  virtual cld_tile_if tile_vif[NumTiles];
+  virtual cld_region_if region_vif[NumAxiPorts];
+  cld_tile_master masters[NumTiles];
+  cld_region_slave slaves[NumAxiPorts];
+  cld_apb_master apb;
+
+  // Clocks at 480 MHz and 600 MHz
+  initial begin
+    clk_noc = 1'b0;
+    forever begin
+      #1042 clk_noc = 1'b1;
+      #1041 clk_noc = 1'b0;
+    end
+  end
+
+  initial begin
+    clk_tile = 1'b0;
+    #377;
+    forever begin
+      #834 clk_tile = 1'b1;
+      #833 clk_tile = 1'b0;
+    end
+  end
+
+  cld_noc_mem #(
+      .CFG(CFG)
+  ) dut (
+      .clk_noc(clk_noc),
+      .rst_noc_n(rst_noc_n),
+      .clk_tile(clk_tile),
+      .rst_tile_n(rst_tile_n),
+      .tile_req_i(tile_req),
+      .tile_rsp_o(tile_rsp),
+      .region_req_o(region_req),
+      .region_rsp_i(region_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .irq_o(irq)
+  );
+
+  // Port bundles for the bus-functional models
+  for (genvar t = 0; t < NumTiles; t++) begin : g_tile
+    cld_tile_if port_if (
+        .clk  (clk_tile),
+        .rst_n(rst_tile_n[t])
+    );
+    assign tile_req[t] = port_if.req;
+    assign port_if.rsp = tile_rsp[t];
+    initial tile_vif[t] = port_if;
+  end
+
+  for (genvar p = 0; p < NumAxiPorts; p++) begin : g_region
+    cld_region_if port_if (
+        .clk  (clk_noc),
+        .rst_n(rst_noc_n)
+    );
+    assign region_req[p] = port_if.req;
+    assign port_if.rsp   = region_rsp[p];
+    initial region_vif[p] = port_if;
+  end
+
+  cld_apb_if apb_if (
+      .clk  (clk_noc),
+      .rst_n(rst_noc_n)
+  );
+  assign apb_req = apb_if.req;
+  assign apb_if.rsp = apb_rsp;
+
+  // Stop a stalled or overlong run
+  always @(posedge clk_tile) tile_cycle++;
+
+  always @(posedge clk_noc) begin
+    int count;
+    int live;
+    noc_cycle++;
+    if (masters[0] != null) begin
+      count = 0;
+      live  = 0;
+      for (int t = 0; t < NumTiles; t++) begin
+        count += masters[t].reads_done + masters[t].writes_done;
+        live += masters[t].outstanding();
+      end
+      if (count != last_progress_count || live == 0) begin
+        last_progress_count = count;
+        last_progress_cycle = noc_cycle;
+      end
+      if (noc_cycle - last_progress_cycle > StallLimit) begin
+        $display("[%0t] watchdog: %0d bursts outstanding and none finished for %0d cycles", $time,
+                 live, StallLimit);
+        dump_outstanding();
+        finish_test();
+      end
+    end
+    if (noc_cycle > max_cycles) begin
+      $display("[%0t] watchdog: cycle limit %0d reached", $time, max_cycles);
+      report_error("watchdog", "cycle limit");
+      finish_test();
+    end
+    if (noc_cycle % 20000 == 0) begin
+      $display("[%0t] cycle %0d: %0d bursts done, %0d errors", $time, noc_cycle,
+               last_progress_count, total_errors);
+    end
+  end
+
+  function automatic void dump_outstanding();
+    int shown;
+    shown = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      foreach (masters[t].live[i]) begin
+        if (shown < 10) begin
+          $display("  %s: %s accepted %0b beats %0d, W beat %0d", masters[t].name,
+                   masters[t].live[i].describe(), masters[t].live[i].accepted,
+                   masters[t].live[i].beats_got, masters[t].w_beat);
+        end
+        shown++;
+      end
+    end
+    for (int p = 0; p < NumAxiPorts; p++) begin
+      $display("  %s: %0d reads, %0d writes, %0d owed", slaves[p].name, slaves[p].reads_seen,
+               slaves[p].writes_seen, slaves[p].owed());
+    end
+    report_error("watchdog", $sformatf("stall with %0d bursts outstanding", shown));
+  endfunction
+
+  task automatic finish_test();
+    if (total_errors == 0) begin
+      $display("PASS %s (%0d network cycles)", test_name, noc_cycle);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, total_errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  function automatic void step(string message);
+    $display("[%0t] %s: %s", $time, test_name, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Topology helpers
+
+  function automatic logic [ApbAddrWidth-1:0] node_reg(int node, logic [CfgOffsetWidth-1:0] offset);
+    return 24'h10_0000 | (ApbAddrWidth'(node) << 12) | ApbAddrWidth'(offset);
+  endfunction
+
+  function automatic int port_of_region(int region, int ap);
+    return axi_port_base(CFG, region) + ap_axi_port(CFG, region, ap);
+  endfunction
+
+  function automatic int region_of_port(int port);
+    int found;
+    found = 0;
+    for (int r = 0; r < NumRegions; r++) if (port >= axi_port_base(CFG, r)) found = r;
+    return found;
+  endfunction
+
+  function automatic logic [AddrWidth-1:0] region_base(int region);
+    return CFG.regions[region].addr_base;
+  endfunction
+
+  // Address in region r whose bits [9:7] select access-point table entry e
+  function automatic logic [AddrWidth-1:0] ap_address(int region, int entry, int tile, int index);
+    return region_base(region) + AddrWidth'(tile) * 32'h1_0000 + AddrWidth'(index) * 32'h400 +
+        AddrWidth'(entry) * 32'h80;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Escape-only default tables from the reference model
+
+  `include "cld_model_dpi.svh"
+
+  logic [RegWidth-1:0] table_entry[MaxNodes][MaxNodes];
+
+  function automatic void build_tables();
+    if (cld_model_from_cfg(CFG) != 0) report_error("model", "topology rejected");
+    if (cld_model_graph_all_to_all() <= 0) report_error("model", "no all-to-all graph");
+    if (cld_model_build(0) != 0) report_error("model", "table build failed");
+    if (cld_model_check() != 0) report_error("model", "table check failed");
+    for (int n = 0; n < NumNodes; n++) begin
+      for (int d = 0; d < NumNodes; d++) begin
+        table_entry[n][d] = node_live(CFG, n) ? RegWidth'(cld_model_table_entry(n, d)) : '0;
+      end
+    end
+  endfunction
+
+  function automatic logic [RegWidth-1:0] table_value(int node, int dest);
+    return table_entry[node][dest];
+  endfunction
+
+  // Mark the entries on the escape route from src to dst
+  bit table_needed[MaxNodes][MaxNodes];
+  int active_tiles[$];
+
+  function automatic void need_route(int src, int dst);
+    int length;
+    length = cld_model_route_length(src, dst);
+    for (int hop = 0; hop <= length; hop++)
+    table_needed[cld_model_route_node(src, dst, hop)][dst] = 1'b1;
+  endfunction
+
+  function automatic void need_tile(int tile, int region, int only_ap = -1);
+    int node;
+    int access_node;
+    if (active_tiles.size() == 0 || active_tiles[$] != tile) active_tiles.push_back(tile);
+    node = tile_node(CFG, tile);
+    for (int ap = 0; ap < num_aps(CFG, region); ap++) begin
+      if (only_ap >= 0 && ap != only_ap) continue;
+      access_node = ap_node(CFG, region, ap);
+      need_route(node, access_node);
+      need_route(access_node, node);
+    end
+  endfunction
+
+  // Loading all 3,136 entries of the 8x8 mesh takes too long in simulation, so
+  // the default build loads only the routes its test uses.
+  function automatic void plan_routes();
+    int south_tile;
+    int north_tile;
+`ifdef CLD_SMALL
+    for (int t = 0; t < NumTiles; t++) need_tile(t, 0);
+`else
+    case (test_name)
+      "west_around": begin
+        south_tile = node_tile(CFG, ap_node(CFG, 1, 0));
+        north_tile = node_tile(CFG, ap_node(CFG, 1, num_aps(CFG, 1) - 1));
+        need_tile(south_tile, 1);
+        need_tile(north_tile, 1);
+      end
+      "bandwidth":
+      need_tile(node_tile(CFG, 3 * CFG.mesh_x + 6), 0, ap_index_at(0, 3 * CFG.mesh_x + 2));
+      "ap_spread": begin
+        need_tile(0, 0);
+        need_tile(0, 1);
+        need_tile(1, 0);
+        need_tile(1, 1);
+      end
+      default: begin
+        for (int t = 0; t < NumTiles; t += 18) begin
+          need_tile(t, 0);
+          need_tile(t, 1);
+        end
+      end
+    endcase
+`endif
+  endfunction
+
+  function automatic int ap_index_at(int region, int node);
+    int found;
+    found = -1;
+    for (int k = 0; k < num_aps(CFG, region); k++) if (ap_node(CFG, region, k) == node) found = k;
+    return found;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register access
+
+  task automatic reg_write(logic [ApbAddrWidth-1:0] addr, logic [RegWidth-1:0] data,
+                           bit expect_err = 1'b0);
+    bit err;
+    apb.write(addr, data, err);
+    if (err != expect_err) begin
+      report_error("apb", $sformatf(
+                   "write %06h = %08h: PSLVERR %0b, expected %0b", addr, data, err, expect_err));
+    end
+  endtask
+
+  task automatic reg_read(logic [ApbAddrWidth-1:0] addr, output logic [RegWidth-1:0] data,
+                          input bit expect_err = 1'b0);
+    bit err;
+    apb.read(addr, data, err);
+    if (err != expect_err) begin
+      report_error("apb", $sformatf("read %06h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic reg_check(logic [ApbAddrWidth-1:0] addr, logic [RegWidth-1:0] expected,
+                           logic [RegWidth-1:0] mask = '1);
+    logic [RegWidth-1:0] data;
+    reg_read(addr, data);
+    if ((data & mask) != (expected & mask)) begin
+      report_error("apb", $sformatf(
+                   "read %06h = %08h, expected %08h", addr, data & mask, expected & mask));
+    end
+  endtask
+
+  task automatic wait_drained(int limit = 2000);
+    logic [RegWidth-1:0] data;
+    for (int i = 0; i < limit; i++) begin
+      reg_read(RegStatus, data);
+      if (data[0]) return;
+    end
+    report_error("apb", "STATUS.DRAINED never read 1");
+  endtask
+
+  task automatic drain();
+    reg_write(RegCtrl, 32'h1);
+    wait_drained();
+  endtask
+
+  task automatic resume();
+    reg_write(RegCtrl, 32'h0);
+  endtask
+
+  // Write every valid routing entry; the network must already be drained
+  task automatic load_tables();
+    step("loading escape-only tables");
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int d = 0; d < NumNodes; d++) begin
+        cld_mem_set_route(n, d, int'(table_needed[n][d] && table_entry[n][d][0]));
+        if (!table_needed[n][d] || table_entry[n][d] == 0) continue;
+        reg_write(node_reg(n, OffsetTable + 12'(4 * d)), table_entry[n][d]);
+      end
+    end
+  endtask
+
+  task automatic bring_up();
+    drain();
+    load_tables();
+    resume();
+    step("tables loaded, drain cleared");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+
+  function automatic void model_setup();
+    cld_mem_reset();
+    for (int r = 0; r < NumRegions; r++) begin
+      cld_mem_add_region(r, CFG.regions[r].addr_base, CFG.regions[r].addr_mask, num_aps(CFG, r));
+      for (int ap = 0; ap < num_aps(CFG, r); ap++) cld_mem_set_ap_node(r, ap, ap_node(CFG, r, ap));
+    end
+  endfunction
+
+  function automatic void model_ap_tables_reset();
+    for (int r = 0; r < NumRegions; r++) begin
+      cld_mem_add_region(r, CFG.regions[r].addr_base, CFG.regions[r].addr_mask, num_aps(CFG, r));
+    end
+  endfunction
+
+  function automatic void set_tile_delays(int gap_pct, int stall_pct);
+    for (int t = 0; t < NumTiles; t++) masters[t].set_delays(gap_pct, stall_pct);
+  endfunction
+
+  function automatic void set_region_timing(int latency, int jitter, int stall_pct, bit shuffle);
+    for (int p = 0; p < NumAxiPorts; p++) begin
+      slaves[p].latency = latency;
+      slaves[p].jitter  = jitter;
+      slaves[p].set_stalls(stall_pct);
+      slaves[p].shuffle = shuffle;
+    end
+  endfunction
+
+  function automatic int region_requests();
+    int count;
+    count = 0;
+    for (int p = 0; p < NumAxiPorts; p++) count += slaves[p].reads_seen + slaves[p].writes_seen;
+    return count;
+  endfunction
+
+  function automatic int region_owed();
+    int count;
+    count = 0;
+    for (int p = 0; p < NumAxiPorts; p++) count += slaves[p].owed();
+    return count;
+  endfunction
+
+  task automatic wait_all_idle();
+    for (int t = 0; t < NumTiles; t++) masters[t].wait_idle();
+  endtask
+
+  task automatic issue_clear(cld_tile_master master, cld_burst b);
+    while (master.conflicts(b)) @(posedge clk_tile);
+    master.issue(b);
+  endtask
+
+  // Random traffic on every tile, each in its own 16 KiB slice of a region
+  task automatic random_all(int count, int max_live, int error_pct);
+    int finished;
+    finished = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      automatic int tile = t;
+      fork
+        begin
+          masters[tile].random_traffic(count, region_base(tile % NumRegions
+                                       ) + 32'(tile) * 32'h1_0000, 32'h4000, max_live, error_pct);
+          finished++;
+        end
+      join_none
+    end
+    while (finished < NumTiles) @(posedge clk_noc);
+    wait_all_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_registers();
+    logic [RegWidth-1:0] data;
+    int node;
+    int dead;
+    step("global registers");
+    reg_check(RegId, 32'hca1d_0100);
+    reg_check(RegConfig, {10'd0, 6'(NumTiles), 5'd0, 3'(NumRegions), 4'(CFG.mesh_y), 4'(CFG.mesh_x)
+              });
+    reg_check(RegCtrl, 32'h1, 32'h1);
+    reg_check(RegPatience, 32'h4, 32'hff);
+    reg_check(RegIrqEnable, 32'h0, 32'h7);
+    reg_write(RegPatience, 32'h9);
+    reg_check(RegPatience, 32'h9, 32'hff);
+    reg_write(RegPatience, 32'h4);
+
+    step("node registers and their reset values");
+    node = tile_node(CFG, 0);
+    reg_check(node_reg(node, OffsetNiCtrl), 32'hf0, 32'hff);
+    reg_check(node_reg(node, OffsetNiBucketRate), 32'd13, 32'hff);
+    reg_check(node_reg(node, OffsetNiBucketDepth), 32'd4, 32'hf);
+    reg_check(node_reg(node, OffsetNiLatThreshold), 32'hffff, 32'hffff);
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int e = 0; e < 8; e++) begin
+        reg_check(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(e % num_aps(CFG, r)),
+                  32'hf);
+      end
+    end
+    reg_check(node_reg(node, OffsetTable), 32'h0, 32'hfff);
+
+    step("undecoded addresses answer PSLVERR and read 0");
+    reg_read(24'h20_0000, data, 1'b1);
+    if (data != 0) report_error("apb", "undecoded space read non-zero");
+    reg_read(node_reg(node, 12'h200), data, 1'b1);
+    dead = -1;
+    for (int n = 0; n < NumNodes; n++) if (!node_live(CFG, n)) dead = n;
+    reg_read(node_reg(dead, OffsetTable), data, 1'b1);
+    reg_read(24'h00_0040, data, 1'b1);
+
+    step("table writes refused unless drained");
+    drain();
+    reg_write(RegCtrl, 32'h0);
+    reg_write(node_reg(node, OffsetTable + 4), 32'h013, 1'b1);
+    reg_check(node_reg(node, OffsetTable + 4), 32'h0, 32'hfff);
+    reg_write(node_reg(node, OffsetApTable), 32'h1, 1'b1);
+    reg_check(node_reg(node, OffsetApTable), 32'h0, 32'hf);
+    drain();
+    reg_write(node_reg(node, OffsetTable + 4), 32'h013);
+    reg_check(node_reg(node, OffsetTable + 4), 32'h013, 32'hfff);
+    reg_write(node_reg(node, OffsetTable + 4), 32'h0);
+
+    step("access-point entries at or above the count are refused");
+    reg_write(node_reg(node, OffsetApTable + 4), 32'(num_aps(CFG, 0)), 1'b1);
+    reg_check(node_reg(node, OffsetApTable + 4), 32'(1 % num_aps(CFG, 0)), 32'hf);
+    reg_write(node_reg(node, OffsetApTable + 4), 32'(num_aps(CFG, 0) - 1));
+    reg_check(node_reg(node, OffsetApTable + 4), 32'(num_aps(CFG, 0) - 1), 32'hf);
+    reg_write(node_reg(node, OffsetApTable + 4), 32'(1 % num_aps(CFG, 0)));
+    resume();
+  endtask
+
+  // Write then read back one burst per tile and region
+  task automatic test_smoke();
+    cld_burst write_burst;
+    cld_burst read_burst;
+    step($sformatf("one write and read-back per region on %0d tiles", active_tiles.size()));
+    for (int r = 0; r < NumRegions; r++) begin
+      foreach (active_tiles[i]) begin
+        automatic int t = active_tiles[i];
+        write_burst = new(1'b1, 4'(t), ap_address(r, t % 8, t, 0), 7, 4, BurstIncr);
+        write_burst.fill(masters[t].rng, 1'b1);
+        issue_clear(masters[t], write_burst);
+        read_burst = new(1'b0, 4'(t + 1), ap_address(r, t % 8, t, 0), 7, 4, BurstIncr);
+        issue_clear(masters[t], read_burst);
+      end
+    end
+    wait_all_idle();
+  endtask
+
+  // Every burst type and size, every FIXED and WRAP length, and a spread of INCR lengths
+  typedef struct {
+    int size;
+    int len;
+    logic [1:0] burst;
+    int offset;
+  } sweep_item_t;
+
+  sweep_item_t sweep[$];
+
+  function automatic void plan_sweep();
+    int incr_lengths[$];
+    incr_lengths = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 31, 63, 127, 255};
+    for (int size = 0; size <= 4; size++) begin
+      for (int len = 0; len < 16; len++)
+      sweep.push_back('{size, len, BurstFixed, len % (1 << size)});
+      for (int shift = 1; shift <= 4; shift++) begin
+        sweep.push_back('{size, (1 << shift) - 1, BurstWrap, 1 << size});
+        if (shift > 1)
+          sweep.push_back('{size, (1 << shift) - 1, BurstWrap, ((1 << shift) - 1) << size});
+      end
+      foreach (incr_lengths[i]) begin
+        if ((incr_lengths[i] + 1) << size > 4096 - 64)
+          sweep.push_back('{size, incr_lengths[i], BurstIncr, 0});
+        else sweep.push_back('{size, incr_lengths[i], BurstIncr, (7 * i) % 64});
+      end
+    end
+  endfunction
+
+  task automatic burst_sweep(int tile);
+    cld_tile_master master;
+    cld_burst b;
+    logic [AddrWidth-1:0] addr;
+    int count;
+    master = masters[tile];
+    count  = 0;
+    for (int i = tile; i < sweep.size(); i += NumTiles) begin
+      addr = region_base(0) + 32'h0010_0000 + 32'(i) * 32'h1000 + 32'(sweep[i].offset);
+      b = new(1'b1, 4'(i), addr, sweep[i].len, sweep[i].size, sweep[i].burst);
+      b.fill(master.rng, 1'b0);
+      while (master.outstanding() >= 8) @(posedge clk_tile);
+      issue_clear(master, b);
+      b = new(1'b0, 4'(i + 1), addr, sweep[i].len, sweep[i].size, sweep[i].burst);
+      issue_clear(master, b);
+      count += 2;
+    end
+
+    // Whole 4 KiB bursts
+    if (tile == 0) begin
+      addr = region_base(0) + 32'h0030_0000;
+      b = new(1'b1, 4'd3, addr, 255, 4, BurstIncr);
+      b.fill(master.rng, 1'b1);
+      issue_clear(master, b);
+      b = new(1'b0, 4'd3, addr, 255, 4, BurstIncr);
+      issue_clear(master, b);
+      count += 2;
+    end
+    master.wait_idle();
+    $display("[%0t] %s: %0d sweep bursts done", $time, master.name, count);
+  endtask
+
+  task automatic test_bursts();
+    int finished;
+    plan_sweep();
+    step($sformatf("sweep of %0d burst shapes over %0d tiles", sweep.size(), NumTiles));
+    finished = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      automatic int tile = t;
+      fork
+        begin
+          burst_sweep(tile);
+          finished++;
+        end
+      join_none
+    end
+    while (finished < NumTiles) @(posedge clk_noc);
+  endtask
+
+  // Same-ID reads to a slow and a fast access point come back in issue order
+  task automatic test_reverse_order();
+    cld_burst slow;
+    cld_burst fast;
+    int slow_ap;
+    int fast_ap;
+    int slow_port;
+    int fast_port;
+    slow_ap   = 0;
+    fast_ap   = num_aps(CFG, 0) - 1;
+    slow_port = port_of_region(0, slow_ap);
+    fast_port = port_of_region(0, fast_ap);
+    if (slow_port == fast_port) report_error("test", "access points share a port");
+    slaves[slow_port].latency = 300;
+    slaves[fast_port].latency = 1;
+    for (int round = 0; round < 4; round++) begin
+      step($sformatf("round %0d: slow port %0d, fast port %0d", round, slow_port, fast_port));
+      slaves[slow_port].completed_reads.delete();
+      slaves[fast_port].completed_reads.delete();
+      slow = new(1'b0, 4'd5, ap_address(0, slow_ap, 0, round), (round == 0) ? 0 : 7, 4, BurstIncr);
+      fast = new(1'b0, 4'd5, ap_address(0, fast_ap, 0, round), 7, 4, BurstIncr);
+      masters[0].issue(slow);
+      masters[0].issue(fast);
+      masters[0].wait_done(fast);
+      if (!slow.done) report_error("test", "later same-ID read finished first");
+      if (slaves[slow_port].completed_reads.size() == 0 || slaves[fast_port].completed_reads.size() == 0) begin
+        report_error("test", "reads did not reach both access points");
+      end
+      masters[0].wait_idle();
+    end
+
+    // Two-block burst across both access points in one request
+    step("one burst spanning the slow and the fast access point");
+    for (int e = 0; e < 8; e++) begin
+      if (port_of_region(
+              0, e % num_aps(CFG, 0)
+          ) == slow_port && port_of_region(
+              0, (e + 1) % num_aps(CFG, 0)
+          ) == fast_port) begin
+        slow = new(1'b0, 4'd6, ap_address(0, e, 0, 7), 15, 4, BurstIncr);
+        fast = new(1'b0, 4'd6, ap_address(0, fast_ap, 0, 8), 3, 4, BurstIncr);
+        masters[0].issue(slow);
+        masters[0].issue(fast);
+        masters[0].wait_idle();
+        break;
+      end
+    end
+    set_region_timing(2, 0, 0, 1'b0);
+  endtask
+
+  // Locally answered errors, region errors and exclusives
+  task automatic test_errors();
+    cld_burst b;
+    cld_burst check;
+    logic [RegWidth-1:0] data;
+    logic [AddrWidth-1:0] addr;
+    int node;
+    int dest;
+    int ap;
+    node = tile_node(CFG, 0);
+
+    step("DECERR outside every window");
+    masters[0].read(4'd1, UnmappedBase + 32'h100, 3, 4, BurstIncr, b);
+    masters[0].write(4'd1, UnmappedBase + 32'h200, 3, 4, BurstIncr, b);
+
+    step("SLVERR for bursts AXI4 forbids");
+    masters[0].read(4'd2, ap_address(0, 0, 0, 1), 2, 4, BurstWrap, b);
+    masters[0].write(4'd2, ap_address(0, 0, 0, 1), 4, 2, BurstWrap, b);
+    masters[0].read(4'd2, ap_address(0, 0, 0, 1) + 4, 3, 4, BurstWrap, b);
+    masters[0].write(4'd2, ap_address(0, 0, 0, 1) + 2, 7, 2, BurstWrap, b);
+    masters[0].read(4'd2, ap_address(0, 0, 0, 1), 1, 5, BurstIncr, b);
+    masters[0].write(4'd2, ap_address(0, 0, 0, 1), 1, 5, BurstIncr, b);
+    masters[0].read(4'd2, ap_address(0, 0, 0, 2), 3, 4, BurstIncr, b);
+
+    step("exclusive pair performed as normal accesses, OKAY");
+    b = new(1'b0, 4'd3, ap_address(0, 1, 0, 2), 1, 4, BurstIncr);
+    b.lock = 1'b1;
+    masters[0].issue(b);
+    masters[0].wait_done(b);
+    b = new(1'b1, 4'd3, ap_address(0, 1, 0, 2), 1, 4, BurstIncr);
+    b.lock = 1'b1;
+    b.fill(masters[0].rng, 1'b1);
+    masters[0].issue(b);
+    masters[0].wait_done(b);
+    masters[0].read(4'd3, ap_address(0, 1, 0, 2), 1, 4, BurstIncr, b);
+
+    step("SLVERR from a region on the words it touched");
+    addr = ap_address(0, 2, 0, 3);
+    cld_mem_set_slverr_word(addr + 32'h40, 1);
+    masters[0].read(4'd4, addr, 7, 4, BurstIncr, b);
+    masters[0].write(4'd4, addr, 7, 4, BurstIncr, b);
+    masters[0].read(4'd4, addr + 32'h40, 1, 4, BurstIncr, b);
+    masters[0].read(4'd4, addr, 15, 3, BurstIncr, b);
+    cld_mem_set_slverr_word(addr + 32'h40, 0);
+    masters[0].read(4'd4, addr, 7, 4, BurstIncr, b);
+
+    step("DECERR for a destination without a table entry");
+    addr = ap_address(0, 3, 0, 4);
+    ap   = cld_mem_ap_of(node, addr);
+    dest = ap_node(CFG, 0, ap);
+    reg_write(RegUnroute, 32'h0);
+    reg_write(RegIrqStatus, 32'h3);
+    drain();
+    reg_write(node_reg(node, OffsetTable + 12'(4 * dest)), 32'h0);
+    cld_mem_set_route(node, dest, 0);
+    resume();
+    masters[0].read(4'd5, addr, 7, 4, BurstIncr, b);
+    masters[0].write(4'd5, addr, 7, 4, BurstIncr, b);
+    reg_read(RegUnroute, data);
+    if (!data[0] || data[7:2] != 6'(node) || data[13:8] != 6'(dest)) begin
+      report_error("test", $sformatf(
+                   "UNROUTE %08h, expected source %0d destination %0d", data, node, dest));
+    end
+    reg_check(RegIrqStatus, 32'h2, 32'h2);
+    reg_write(RegUnroute, 32'h0);
+    reg_check(RegUnroute, 32'h0, 32'h1);
+    reg_write(RegIrqStatus, 32'h2);
+    drain();
+    reg_write(node_reg(node, OffsetTable + 12'(4 * dest)), table_value(node, dest));
+    cld_mem_set_route(node, dest, int'(table_entry[node][dest][0]));
+    resume();
+    masters[0].read(4'd5, addr, 7, 4, BurstIncr, b);
+  endtask
+
+  // Reads of every access point of every region land on the right port
+  task automatic test_ap_spread();
+    cld_burst b;
+    int seen_before[NumAxiPorts];
+    int port;
+    int node;
+    int tile;
+    for (int r = 0; r < NumRegions; r++) begin
+      tile = r;
+      node = tile_node(CFG, tile);
+      step($sformatf("region %0d: reset table spreads over %0d access points", r, num_aps(CFG, r)));
+      for (int e = 0; e < 8; e++) begin
+        for (int p = 0; p < NumAxiPorts; p++) seen_before[p] = slaves[p].reads_seen;
+        masters[tile].read(4'(e), ap_address(r, e, tile, 0), 7, 4, BurstIncr, b);
+        port = port_of_region(r, e % num_aps(CFG, r));
+        if (slaves[port].reads_seen == seen_before[port]) begin
+          report_error("test", $sformatf("region %0d entry %0d: no read on port %0d", r, e, port));
+        end
+      end
+
+      step($sformatf("region %0d: every entry on the last access point", r));
+      drain();
+      reg_write(node_reg(node, OffsetApTable + 12'(32 * r)), 32'(num_aps(CFG, r)), 1'b1);
+      reg_write(node_reg(node, OffsetApTable + 12'(32 * r)), 32'hf, 1'b1);
+      for (int e = 0; e < 8; e++) begin
+        reg_write(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(num_aps(CFG, r) - 1));
+        cld_mem_set_ap_table(node, r, e, num_aps(CFG, r) - 1);
+      end
+      resume();
+      port = port_of_region(r, num_aps(CFG, r) - 1);
+      for (int p = 0; p < NumAxiPorts; p++) seen_before[p] = slaves[p].reads_seen;
+      for (int e = 0; e < 8; e++)
+      masters[tile].read(4'(e), ap_address(r, e, tile, 1), 7, 4, BurstIncr, b);
+      for (int p = 0; p < NumAxiPorts; p++) begin
+        if (p != port && slaves[p].reads_seen != seen_before[p])
+          report_error("test", $sformatf("read reached port %0d", p));
+      end
+      if (slaves[port].reads_seen - seen_before[port] != 8)
+        report_error("test", $sformatf(
+                     "port %0d took %0d reads", port, slaves[port].reads_seen - seen_before[port]));
+
+      drain();
+      for (int e = 0; e < 8; e++) begin
+        reg_write(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(e % num_aps(CFG, r)));
+        cld_mem_set_ap_table(node, r, e, e % num_aps(CFG, r));
+      end
+      resume();
+    end
+  endtask
+
+  // Same-ID reads of one address never see the written values go backwards
+  task automatic test_ordering();
+    cld_tile_master writer;
+    cld_tile_master reader;
+    cld_burst b;
+    cld_burst reads[$];
+    logic [AddrWidth-1:0] addr;
+    logic [31:0] previous;
+    logic [31:0] value;
+    int writes_left;
+    writer = masters[1];
+    reader = masters[NumTiles-1];
+    addr   = ap_address(0, 5, 1, 0);
+
+    step("writer counts up while a reader polls with one ID");
+    b = new(1'b1, 4'd2, addr, 0, 4, BurstIncr);
+    b.data[0] = '0;
+    b.strb[0] = '1;
+    writer.issue(b);
+    writer.wait_done(b);
+    writes_left = 60;
+    fork
+      begin
+        cld_burst write_burst;
+        for (int i = 1; i <= writes_left; i++) begin
+          write_burst = new(1'b1, 4'd2, addr, 0, 4, BurstIncr);
+          write_burst.data[0] = {4{32'(i)}};
+          write_burst.strb[0] = '1;
+          while (writer.outstanding() >= 4) @(posedge clk_tile);
+          writer.issue(write_burst);
+          repeat (writer.rng.below(20)) @(posedge clk_tile);
+        end
+      end
+      begin
+        cld_burst read_burst;
+        for (int i = 0; i < 80; i++) begin
+          read_burst =
+              new(1'b0, 4'd9, addr, (i % 4 == 0) ? 7 : 0, 4, (i % 4 == 0) ? BurstFixed : BurstIncr);
+          read_burst.check_data = 1'b0;
+          while (reader.outstanding() >= 6) @(posedge clk_tile);
+          reader.issue(read_burst);
+          reads.push_back(read_burst);
+          repeat (reader.rng.below(8)) @(posedge clk_tile);
+        end
+      end
+    join
+    writer.wait_idle();
+    reader.wait_idle();
+
+    previous = 0;
+    foreach (reads[i]) begin
+      for (int beat = 0; beat <= reads[i].len; beat++) begin
+        value = reads[i].got_data[beat][31:0];
+        if (reads[i].got_data[beat] != {4{value}} || value > 32'(writes_left)) begin
+          report_error(
+              "test", $sformatf(
+              "read %0d beat %0d: %032h is no written value", i, beat, reads[i].got_data[beat]));
+        end else if (value < previous) begin
+          report_error("test", $sformatf(
+                       "read %0d beat %0d: value %0d after %0d", i, beat, value, previous));
+        end
+        previous = value;
+      end
+    end
+  endtask
+
+  // STATUS.DRAINED stays 0 while a region still owes a response
+  task automatic test_drain();
+    logic [RegWidth-1:0] data;
+    int requests_at_drained;
+    int finished;
+    bit seen_drained;
+    set_region_timing(200, 0, 0, 1'b0);
+    finished = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      automatic int tile = t;
+      fork
+        begin
+          masters[tile].random_traffic(12, region_base(tile % NumRegions) + 32'(tile) * 32'h1_0000,
+                                       32'h4000, 6, 0);
+          finished++;
+        end
+      join_none
+    end
+    while (region_owed() == 0) @(posedge clk_noc);
+
+    step("DRAIN set with a slow region owing responses");
+    reg_write(RegCtrl, 32'h1);
+    seen_drained = 1'b0;
+    for (int i = 0; i < 3000 && !seen_drained; i++) begin
+      reg_read(RegStatus, data);
+      if (data[0]) begin
+        seen_drained = 1'b1;
+        requests_at_drained = region_requests();
+        if (region_owed() != 0) begin
+          report_error("test", $sformatf(
+                       "DRAINED read 1 with %0d region responses owed", region_owed()));
+        end
+      end
+    end
+    if (!seen_drained) report_error("test", "never drained");
+
+    step("rewrite a router table while drained");
+    for (int d = 0; d < NumNodes; d++) begin
+      if (table_needed[tile_node(CFG, 0)][d] && table_entry[tile_node(CFG, 0)][d] != 0) begin
+        reg_write(node_reg(tile_node(CFG, 0), OffsetTable + 12'(4 * d)), table_value(
+                  tile_node(CFG, 0), d));
+      end
+    end
+    repeat (300) @(posedge clk_noc);
+    if (region_requests() != requests_at_drained)
+      report_error("test", "a request reached a region while drained");
+    reg_check(RegStatus, 32'h1, 32'h1);
+
+    step("resume traffic");
+    resume();
+    reg_check(RegStatus, 32'h0, 32'h1);
+    while (finished < NumTiles) @(posedge clk_noc);
+    wait_all_idle();
+
+    step("DRAIN raced by fresh injection");
+    set_region_timing(2, 0, 0, 1'b0);
+    finished = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      automatic int tile = t;
+      fork
+        begin
+          masters[tile].random_traffic(30, region_base(tile % NumRegions) + 32'(tile) * 32'h1_0000,
+                                       32'h4000, 4, 0);
+          finished++;
+        end
+      join_none
+    end
+    repeat (200) @(posedge clk_noc);
+    reg_write(RegCtrl, 32'h1);
+    for (int i = 0; i < 200; i++) begin
+      reg_read(RegStatus, data);
+      if (data[0]) begin
+        requests_at_drained = region_requests();
+        if (region_owed() != 0) report_error("test", "DRAINED with a region response owed");
+        repeat (100) @(posedge clk_noc);
+        if (region_requests() != requests_at_drained)
+          report_error("test", "request after DRAINED read 1");
+        break;
+      end
+    end
+    resume();
+    while (finished < NumTiles) @(posedge clk_noc);
+    wait_all_idle();
+  endtask
+
+  // Tile reset with W beats owed and with a read in flight
+  task automatic test_tile_reset();
+    cld_tile_master victim;
+    cld_burst long_write;
+    cld_burst long_read;
+    cld_burst first;
+    int finished;
+    int tile;
+    tile = 1;
+    victim = masters[tile];
+    finished = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      automatic int other = t;
+      if (other == tile) continue;
+      fork
+        begin
+          masters[other].random_traffic(60, region_base(other % NumRegions
+                                        ) + 32'(other) * 32'h1_0000, 32'h4000, 6, 0);
+          finished++;
+        end
+      join_none
+    end
+
+    for (int round = 0; round < 2; round++) begin
+      step($sformatf("tile %0d reset mid-%s", tile, (round == 0) ? "write" : "read"));
+      victim.w_gap_pct = 80;
+      long_write = new(1'b1, 4'd7, ap_address(0, 0, tile, 4), 63, 4, BurstIncr);
+      long_write.fill(victim.rng, 1'b1);
+      long_read = new(1'b0, 4'd7, ap_address(0, 0, tile, 8), 255, 4, BurstIncr);
+      victim.issue(long_read);
+      victim.issue(long_write);
+      if (round == 0) begin
+        while (!(long_write.accepted && victim.w_beat > 2) && !long_write.done) @(posedge clk_tile);
+      end else begin
+        while (long_read.beats_got < 3 && !long_read.done) @(posedge clk_tile);
+      end
+      @(negedge clk_tile);
+      rst_tile_n[tile] = 1'b0;
+      repeat (20) @(posedge clk_tile);
+      victim.w_gap_pct = 0;
+
+      // Queue same-ID traffic so it is driven in the first cycle after the reset
+      first = new(1'b0, 4'd7, ap_address(0, 1, tile, 12), 7, 4, BurstIncr);
+      victim.issue(first);
+      @(negedge clk_tile);
+      rst_tile_n[tile] = 1'b1;
+      victim.wait_done(first);
+      first = new(1'b1, 4'd7, ap_address(0, 2, tile, 12), 7, 4, BurstIncr);
+      first.fill(victim.rng, 1'b1);
+      victim.issue(first);
+      victim.wait_done(first);
+      first = new(1'b0, 4'd7, ap_address(0, 2, tile, 12), 7, 4, BurstIncr);
+      victim.issue(first);
+      victim.wait_idle();
+    end
+    while (finished < NumTiles - 1) @(posedge clk_noc);
+    wait_all_idle();
+  endtask
+
+  // Network reset mid-write and mid-read while tile masters carry on
+  task automatic test_network_reset();
+    cld_burst long_write;
+    cld_burst long_read;
+    cld_burst first;
+    int finished;
+    finished = 0;
+    for (int t = 0; t < NumTiles; t++) masters[t].w_with_aw = 1'b0;
+    masters[1].w_gap_pct = 80;
+    long_write = new(1'b1, 4'd4, ap_address(0, 0, 1, 4), 63, 4, BurstIncr);
+    long_write.fill(masters[1].rng, 1'b1);
+    masters[1].issue(long_write);
+    long_read = new(1'b0, 4'd4, ap_address(0, 0, 2, 8), 255, 4, BurstIncr);
+    masters[2].issue(long_read);
+    for (int t = 3; t < NumTiles; t++) begin
+      automatic int other = t;
+      fork
+        begin
+          masters[other].random_traffic(40, region_base(other % NumRegions
+                                        ) + 32'(other) * 32'h1_0000, 32'h4000, 6, 0);
+          finished++;
+        end
+      join_none
+    end
+    while (!(long_write.accepted && masters[1].w_beat > 2) && !long_write.done) @(posedge clk_tile);
+    while (long_read.beats_got < 3 && !long_read.done) @(posedge clk_tile);
+
+    step("network reset with W beats owed and a read half returned");
+    for (int t = 0; t < NumTiles; t++) masters[t].note_network_reset();
+    @(negedge clk_noc);
+    rst_noc_n = 1'b0;
+    repeat (20) @(posedge clk_noc);
+    masters[1].w_gap_pct = 0;
+    first = new(1'b0, 4'd4, ap_address(0, 1, 0, 12), 7, 4, BurstIncr);
+    masters[0].issue(first);
+    @(negedge clk_noc);
+    rst_noc_n = 1'b1;
+
+    step("reload tables after the reset");
+    model_ap_tables_reset();
+    bring_up();
+    masters[0].wait_done(first);
+    if (long_write.got_bresp != RespSlvErr) step("long write finished ahead of the reset");
+    masters[1].read(4'd4, ap_address(0, 0, 1, 4), 63, 4, BurstIncr, first);
+    masters[1].write(4'd4, ap_address(0, 0, 1, 4), 63, 4, BurstIncr, first);
+    masters[1].read(4'd4, ap_address(0, 0, 1, 4), 63, 4, BurstIncr, first);
+    while (finished < NumTiles - 3) @(posedge clk_noc);
+    wait_all_idle();
+  endtask
+
+  // Default configuration: the west region blocks the straight route
+  task automatic test_west_around();
+    cld_burst b;
+    int south_tile;
+    int north_tile;
+    int south_ap;
+    int north_ap;
+    int seen_before;
+    int port;
+    south_ap   = 0;
+    north_ap   = num_aps(CFG, 1) - 1;
+    south_tile = node_tile(CFG, ap_node(CFG, 1, south_ap));
+    north_tile = node_tile(CFG, ap_node(CFG, 1, north_ap));
+    step($sformatf(
+         "tile %0d uses access point %0d at node %0d",
+         south_tile,
+         north_ap,
+         ap_node(
+             CFG, 1, north_ap
+         )
+         ));
+    port = port_of_region(1, north_ap);
+    seen_before = slaves[port].reads_seen + slaves[port].writes_seen;
+    masters[south_tile].write(4'd1, ap_address(1, north_ap, south_tile, 0), 7, 4, BurstIncr, b);
+    masters[south_tile].read(4'd1, ap_address(1, north_ap, south_tile, 0), 7, 4, BurstIncr, b);
+    masters[south_tile].read(4'd2, ap_address(1, north_ap, south_tile, 1), 0, 2, BurstIncr, b);
+    if (slaves[port].reads_seen + slaves[port].writes_seen - seen_before != 3)
+      report_error("test", "west access point not used");
+
+    step($sformatf(
+         "tile %0d uses access point %0d at node %0d",
+         north_tile,
+         south_ap,
+         ap_node(
+             CFG, 1, south_ap
+         )
+         ));
+    masters[north_tile].write(4'd1, ap_address(1, south_ap, north_tile, 0), 7, 4, BurstIncr, b);
+    masters[north_tile].read(4'd1, ap_address(1, south_ap, north_tile, 0), 7, 4, BurstIncr, b);
+  endtask
+
+  // One tile streams 128-byte reads from a center access point six hops away
+  task automatic test_bandwidth();
+    cld_tile_master master;
+    cld_burst b;
+    int tile;
+    int ap;
+    int issued;
+    longint start_cycle;
+    longint start_bytes;
+    longint window_bytes;
+    longint window_cycles;
+    real rate;
+    tile = node_tile(CFG, 3 * CFG.mesh_x + 6);
+    ap = ap_index_at(0, 3 * CFG.mesh_x + 2);
+    master = masters[tile];
+    master.set_delays(0, 0);
+    set_region_timing(1, 0, 0, 1'b0);
+    step($sformatf("tile %0d reads from access point %0d of region 0", tile, ap));
+    issued = 0;
+    fork
+      begin
+        while (issued < 4000) begin
+          while (master.outstanding() >= 48) @(posedge clk_tile);
+          b = new(1'b0, 4'(issued % 8), ap_address(0, ap, tile, issued % 64), 7, 4, BurstIncr);
+          master.issue(b);
+          issued++;
+        end
+      end
+      begin
+        repeat (3000) @(posedge clk_tile);
+        start_cycle = tile_cycle;
+        start_bytes = master.read_bytes;
+        repeat (8000) @(posedge clk_tile);
+        window_bytes = master.read_bytes - start_bytes;
+        window_cycles = tile_cycle - start_cycle;
+        rate = real'(window_bytes) / real'(window_cycles);
+        $display("[%0t] bandwidth: %0d bytes in %0d tile cycles, %0.2f bytes per cycle (%0.1f%%)",
+                 $time, window_bytes, window_cycles, rate, 100.0 * rate / 16.0);
+        if (rate < 0.9 * 16.0)
+          report_error("test", "interface bandwidth below 90% of the tile port");
+        master.stop = 1'b1;
+      end
+    join_any
+    issued = 4000;
+    master.wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+
+  initial begin
+    int count;
+    int max_live;
+    int error_pct;
+    int gap_pct;
+    int stall_pct;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("count=%d", count)) count = 40;
+    if (!$value$plusargs("max_live=%d", max_live)) max_live = 6;
+    if (!$value$plusargs("error_pct=%d", error_pct)) error_pct = 0;
+    if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 10;
+    if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 10;
+    trace = $test$plusargs("trace");
+    $display("[%0t] %s: seed %0d, %0d tiles, %0d region ports", $time, test_name, seed, NumTiles,
+             NumAxiPorts);
+
+    // Hold every domain in reset, with an edge so asynchronous resets act at once
+    rst_noc_n  = 1'b1;
+    rst_tile_n = '1;
+    #1;
+    rst_noc_n  = 1'b0;
+    rst_tile_n = '0;
+    model_setup();
+    build_tables();
+    plan_routes();
+    #1;
+    for (int t = 0; t < NumTiles; t++) masters[t] = new(tile_vif[t], t, tile_node(CFG, t), seed);
+    for (int p = 0; p < NumAxiPorts; p++) begin
+      automatic int region = region_of_port(p);
+      slaves[p] = new(
+          region_vif[p],
+          p,
+          region,
+          CFG.regions[region].addr_base,
+          CFG.regions[region].addr_mask,
+          seed
+      );
+    end
+    apb = new(apb_if);
+    apb_if.req = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      automatic int tile = t;
+      fork
+        masters[tile].run();
+      join_none
+    end
+    for (int p = 0; p < NumAxiPorts; p++) begin
+      automatic int port = p;
+      fork
+        slaves[port].run();
+      join_none
+    end
+    repeat (10) @(posedge clk_noc);
+    @(negedge clk_noc);
+    rst_noc_n = 1'b1;
+    @(negedge clk_tile);
+    rst_tile_n = '1;
+    repeat (5) @(posedge clk_noc);
+
+    if (test_name == "registers") begin
+      test_registers();
+      finish_test();
+    end
+    bring_up();
+    set_tile_delays(gap_pct, stall_pct);
+
+    case (test_name)
+      "smoke": test_smoke();
+      "bursts": test_bursts();
+      "reverse_order": test_reverse_order();
+      "errors": test_errors();
+      "ap_spread": test_ap_spread();
+      "ordering": test_ordering();
+      "drain": test_drain();
+      "tile_reset": test_tile_reset();
+      "network_reset": test_network_reset();
+      "west_around": test_west_around();
+      "bandwidth": test_bandwidth();
+      "random": begin
+        step($sformatf("%0d random bursts per tile", count));
+        set_region_timing(4, 12, stall_pct, 1'b1);
+        random_all(count, max_live, error_pct);
+      end
+      default: report_error("test", $sformatf("unknown test %s", test_name));
+    endcase
+
+    // Nothing may be left owing at the end
+    repeat (50) @(posedge clk_noc);
+    if (region_owed() != 0)
+      report_error("test", $sformatf("%0d region responses never taken", region_owed()));
+    finish_test();
+  end
+
+endmodule

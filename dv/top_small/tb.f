@@ -1,0 +1,13 @@
+--top-module cld_top_tb
++define+CLD_SMALL
+--timescale 1ps/100fs
+-Idv/common
+-Idv/model
+-CFLAGS -I../../dv/model
+-f rtl/cld_noc_mem.f
+dv/common/cld_tb_if.sv
+dv/common/cld_tb_pkg.sv
+dv/top/cld_top_tb.sv
+dv/model/cld_mem.c
+dv/model/cld_topo.c
+dv/model/cld_route.c
