@@ -3,6 +3,7 @@
 set -u -o pipefail
 
 build_root=${BUILD_ROOT:-build}
+mkdir -p "$build_root"
 jobs=${JOBS:-2}
 test_timeout=${TEST_TIMEOUT:-900}
 list_name=${TEST_LIST:-tests.txt}
@@ -17,6 +18,7 @@ build_tb() {
   local tb=$1
   local dir="$build_root/$tb"
   mkdir -p "$dir"
+  rm -f "$dir/Vtb"
   echo "[build] $tb"
   if ! verilator --binary --timing --assert --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style --build-jobs "$jobs" \
@@ -47,10 +49,28 @@ run_test() {
   esac
 }
 
+# Build every testbench first, several at once
+parallel_builds=${PARALLEL_BUILDS:-4}
+declare -A build_ok
+for tb in "$@"; do
+  if [ -f "dv/$tb/$list_name" ]; then
+    while [ "$(jobs -rp | wc -l)" -ge "$parallel_builds" ]; do wait -n; done
+    (build_tb "$tb" >"$build_root/$tb.build.out" 2>&1; echo $? >"$build_root/$tb.build.rc") &
+  fi
+done
+wait
+for tb in "$@"; do
+  if [ -f "$build_root/$tb.build.rc" ]; then
+    cat "$build_root/$tb.build.out"
+    build_ok[$tb]=$(cat "$build_root/$tb.build.rc")
+  fi
+done
+
+# Run each list
 for tb in "$@"; do
   list="dv/$tb/$list_name"
   [ -f "$list" ] || { echo "[FAIL] $tb: no $list"; failed=$((failed + 1)); failures+=("$tb"); continue; }
-  if ! build_tb "$tb"; then
+  if [ "${build_ok[$tb]:-1}" != 0 ]; then
     count=$(grep -cvE '^\s*(#|$)' "$list")
     echo "[FAIL] $tb: build failed, $count tests not run"
     failed=$((failed + count))

@@ -4,24 +4,19 @@ set -u -o pipefail
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 enabled=${MUTANT_ENABLED:-dv/mutants/enabled.txt}
-root=${BUILD_ROOT:-build}/mutants
-killed=0
-survived=0
-waived=0
-broken=0
-skipped=0
+root=$(realpath -m "${BUILD_ROOT:-build}/mutants")
+parallel=${MUTANT_PARALLEL:-4}
 
-mkdir -p "$root"
-while IFS=$'\t' read -r id file line op old new test kind waiver; do
-  [ "$id" = "id" ] && continue
-  if ! grep -qxF "${file%/*}/" "$enabled" 2>/dev/null && ! grep -qxF "$file" "$enabled" 2>/dev/null; then
+# Run one row; print one result line
+run_row() {
+  local id=$1 file=$2 line=$3 op=$4 old=$5 new=$6 test=$7 waiver=${9:-}
+  local work="$root/$id" tb=${test%%/*} name=${test#*/} output
+  if ! grep -qxF "$file" "$enabled" && ! grep -qxF "${file%/*}/" "$enabled"; then
     echo "[skip] $id $file:$line (unit not yet enabled)"
-    skipped=$((skipped + 1))
-    continue
+    return
   fi
 
   # Copy the sources and apply the fault
-  work="$root/$id"
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv "$work/"
@@ -36,37 +31,38 @@ lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   then
-    echo "[FAIL] $id: table row does not match the source"
-    broken=$((broken + 1))
-    continue
+    echo "[BROKEN] $id: table row does not match the source"
+    return
   fi
 
   # Run the named test on the copy
-  tb=${test%%/*}
-  name=${test#*/}
-  output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS=${JOBS:-2} dv/run_suite.sh "$tb" 2>&1)
+  output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS=2 dv/run_suite.sh "$tb" 2>&1)
   if grep -q "build failed" <<<"$output"; then
-    echo "[FAIL] $id: mutant does not build"
-    broken=$((broken + 1))
+    echo "[BROKEN] $id: mutant does not build"
   elif grep -q "^\[TIMEOUT\]" <<<"$output"; then
-    echo "[FAIL] $id: wall-clock time-out, not a kill"
-    broken=$((broken + 1))
+    echo "[BROKEN] $id: wall-clock time-out, not a kill"
   elif grep -q "^0 passed, 0 failed" <<<"$output"; then
-    echo "[FAIL] $id: test $test not found"
-    broken=$((broken + 1))
+    echo "[BROKEN] $id: test $test not found"
   elif grep -q "^0 passed, [1-9]" <<<"$output"; then
     echo "[killed] $id $op $file:$line by $test"
-    killed=$((killed + 1))
-  elif [ -n "${waiver:-}" ]; then
+  elif [ -n "$waiver" ]; then
     echo "[waived] $id $op $file:$line survives: $waiver"
-    waived=$((waived + 1))
   else
     echo "[SURVIVED] $id $op $file:$line against $test"
-    survived=$((survived + 1))
   fi
   rm -rf "$work"
-done <"$table"
+}
+export -f run_row
+export root enabled
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken, $skipped not enabled"
-echo "$killed passed, $((survived + broken)) failed"
-[ $((survived + broken)) -eq 0 ] && [ "$waived" -le 2 ]
+mkdir -p "$root"
+results=$(tail -n +2 "$table" | tr '\n' '\0' |
+  xargs -0 -P "$parallel" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<<"$1"; run_row "${row[@]}"' _ {})
+echo "$results" | sort
+killed=$(grep -c '^\[killed\]' <<<"$results")
+waived=$(grep -c '^\[waived\]' <<<"$results")
+bad=$(grep -c '^\[\(SURVIVED\|BROKEN\)\]' <<<"$results")
+skipped=$(grep -c '^\[skip\]' <<<"$results")
+echo "mutants: $killed killed, $waived waived, $bad survived or broken, $skipped not enabled"
+echo "$killed passed, $bad failed"
+[ "$bad" -eq 0 ] && [ "$waived" -le 2 ]

@@ -1,0 +1,17 @@
+--top-module cld_mesh_tb
++define+CLD_MESH_DEFAULT
+--timescale 1ps/1ps
+-Idv/model
+rtl/common/cld_pkg.sv
+rtl/common/cld_sync.sv
+rtl/common/cld_rst_sync.sv
+rtl/common/cld_fifo.sv
+rtl/common/cld_ram_1p.sv
+rtl/common/cld_clock_gate.sv
+rtl/common/cld_arb_prio_age.sv
+-f rtl/router.f
+dv/model/cld_topo.c
+dv/model/cld_route.c
+dv/mesh/cld_mesh_tb_pkg.sv
+dv/mesh/cld_mesh_harness.sv
+dv/mesh/cld_mesh_tb.sv
