@@ -21,3 +21,9 @@ if {[llength $local_inputs] > 0} {
 
 # The reset tree is built at placement, so synthesis times data pins only
 set_false_path -from [get_ports rst_ni]
+
+# Position straps are tied to constants at each instance, so no path starts there
+set strap_inputs [get_ports -quiet {node_id_i* port_present_i* port_region_i*}]
+if {[llength $strap_inputs] > 0} {
+  set_false_path -from $strap_inputs
+}
