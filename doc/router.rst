@@ -28,6 +28,9 @@ The router is built from these units:
    * - ``cld_sw_alloc_xbar``
      - Input-first switch allocation, switch input registers, crossbar and
        output registers, for 2 to 6 ports
+   * - ``cld_arb_bank``
+     - A set of priority-then-age arbiters of equal size that share their
+       logic, one per slice, used by both allocators
 
 Ports
 -----
@@ -87,7 +90,9 @@ Ports
      - One-cycle report of a sunk packet
 
 Port numbers are those of ``cld_pkg``: 0 north, 1 east, 2 south, 3 west and
-4 local. Inputs on an absent port are ignored.
+4 local. Inputs on an absent port are ignored. A flit there is dropped, gets no
+credit and raises no error, so the value on such a port does not matter (the
+mesh ties it to zero). No flit or credit is ever sent on an absent port.
 
 Links and credits
 -----------------
@@ -258,7 +263,9 @@ the packet at one per cycle, returns their credits, and reports the head on
    * - Field
      - Meaning
    * - ``valid``
-     - One-cycle pulse in the cycle after the head is consumed
+     - One-cycle pulse three cycles after the head was on ``in_flit_i``, which
+       is two cycles after it was in the input register. This is the cycle in
+       which a routable head would have reached ``out_flit_o``.
    * - ``node``
      - This router
    * - ``in_port``
@@ -292,15 +299,36 @@ grantable and has a credit. The head then:
    output VC for the escape patience (``cfg_req_i.patience``, 4 after reset),
    it requests the escape VC in every cycle in which no port qualifies.
 
+Because of rule 2, patience never delays a head whose considered adaptive VCs
+are all held or, on router links, waiting for an empty downstream buffer. Such
+a head requests escape at once. Patience applies when a
+considered adaptive VC is grantable but has no credit. This can only happen on
+an ejection port, because an adaptive VC on a router link is grantable only
+with all its credits back. The wait count also runs in cycles in which the head
+asked for a qualifying adaptive VC and lost VC allocation to another input. A
+head that has waited for the patience or longer therefore falls back in the
+first cycle in which no port qualifies. The count is cleared when the head is
+granted.
+
 Selection uses the grantable flags and credit counts of the previous cycle.
 VC allocation checks the current state, so a stale choice only loses a cycle.
 
 VC allocation
 -------------
 
-One age arbiter per output VC grants among the input VCs that request it.
-Express requests rank above best-effort ones, and within a rank the oldest
-request wins. An output VC is grantable as follows:
+One age arbiter per output VC grants among the input ports that request it,
+and the oldest request wins. Only input VCs of the same class and kind can ask
+for an output VC, with one exception. An escape output VC hears both the escape
+VC of an input port and the adaptive VC of that port falling back. When both
+ask for the same escape VC in one cycle, the port offers the one that was not
+served at their last meeting, so each input port presents at most one
+requester per output VC. Express and best-effort heads never ask for the same
+output VC, so the express priority is applied in switch allocation only.
+
+The arbiters of all 30 output VCs have the same size, so they are built as one
+``cld_arb_bank`` with an age bit per output VC in each pair of input ports.
+This keeps the router small to elaborate. An output VC is grantable as
+follows:
 
 .. list-table:: Grantable output VCs
    :header-rows: 1
@@ -412,5 +440,6 @@ credit count exceeds four and no flit is sent without a credit, that no VC
 buffer overflows, that one packet at a time holds an output VC from head to
 tail, that no head is interleaved into an open packet on a VC, that every
 arbiter grant is one-hot and goes to a requester, that no credit is returned
-for an empty VC, and that escape and express heads keep their VC kind and
-escape port.
+for an empty VC or on an absent port, and that escape and express heads keep
+their VC kind and escape port. Checks that apply to every VC are gathered into
+one vector per check and asserted once.

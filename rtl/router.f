@@ -1,3 +1,4 @@
+rtl/router/cld_arb_bank.sv
 rtl/router/cld_input_unit.sv
 rtl/router/cld_route.sv
 rtl/router/cld_vc_alloc.sv

@@ -190,36 +190,51 @@ module cld_input_unit
     end
   end
 
+  // Collect violations per VC
+  logic [NumVcs-1:0] pop_empty;
+  logic [NumVcs-1:0] overflow;
+  logic [NumVcs-1:0] level_high;
+  logic [NumVcs-1:0] body_idle;
+  logic [NumVcs-1:0] head_open;
+  logic [NumVcs-1:0] body_closed;
+  logic [NumVcs-1:0] alloc_busy;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      pop_empty[v]   = pop_i[v] && !front_valid_o[v];
+      overflow[v]    = push[v] && !push_ready[v];
+      level_high[v]  = level[v] > LevelWidth'(VcDepth);
+      body_idle[v]   = front_valid_o[v] && state_q[v] == VcIdle && !front_flit_o[v].head;
+      head_open[v]   = in_here[v] && in_q.head && arrival_open_q[v];
+      body_closed[v] = in_here[v] && !in_q.head && !arrival_open_q[v];
+      alloc_busy[v]  = alloc_i[v] && !(state_q[v] == VcIdle && front_valid_o[v]);
+    end
+  end
+
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_i))
   else $error("cld_input_unit: more than one flit leaves in a cycle");
 
-  for (genvar v = 0; v < NumVcs; v++) begin : gen_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[v] |-> front_valid_o[v])
-    else $error("cld_input_unit: credit returned for an empty VC");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_empty == '0)
+  else $error("cld_input_unit: credit returned for an empty VC");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push[v] |-> push_ready[v])
-    else $error("cld_input_unit: buffer overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overflow == '0)
+  else $error("cld_input_unit: buffer overflow");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) level[v] <= LevelWidth'(VcDepth))
-    else $error("cld_input_unit: buffer level above depth");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) level_high == '0)
+  else $error("cld_input_unit: buffer level above depth");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     front_valid_o[v] && state_q[v] == VcIdle |-> front_flit_o[v].head)
-    else $error("cld_input_unit: body flit without a packet open on its VC");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_idle == '0)
+  else $error("cld_input_unit: body flit without a packet open on its VC");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     in_here[v] && in_q.head |-> !arrival_open_q[v])
-    else $error("cld_input_unit: head flit interleaved into an open packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_open == '0)
+  else $error("cld_input_unit: head flit interleaved into an open packet");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     in_here[v] && !in_q.head |-> arrival_open_q[v])
-    else $error("cld_input_unit: body flit arrived with no packet open on its VC");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_closed == '0)
+  else $error("cld_input_unit: body flit arrived with no packet open on its VC");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     alloc_i[v] |-> state_q[v] == VcIdle && front_valid_o[v])
-    else $error("cld_input_unit: output VC granted to a VC without a waiting head");
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_busy == '0)
+  else $error("cld_input_unit: output VC granted to a VC without a waiting head");
 `endif
 
 endmodule

@@ -10,7 +10,10 @@ module cld_mesh
     localparam int unsigned NumAps = num_aps_total(CFG)
 ) (
     input logic clk_i,
+    // Router assertions sample the reset in disable iff, which is not a second reset use.
+    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
     // Local ports, indexed by node id; entries under a region are unused
     // verilator lint_off UNUSEDSIGNAL

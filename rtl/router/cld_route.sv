@@ -161,6 +161,7 @@ module cld_route
   end
 
   // Read the next router's entry
+  // Flits to the local port or an access point leave the network, so their route is zero.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       cld_table_entry_t entry;
@@ -168,7 +169,7 @@ module cld_route
       entry           = '0;
       next_node       = '0;
       next_route_o[p] = '0;
-      if (next_port_i[p] < cld_port_t'(NumDirs)) begin
+      if (next_port_i[p] < cld_port_t'(NumDirs) && !ejection[next_port_i[p]]) begin
         entry     = copy_q[next_port_i[p][1:0]][next_dst_i[p].node];
         next_node = neighbour_id[next_port_i[p][1:0]];
         if (next_dst_i[p].node == next_node) begin
@@ -260,23 +261,33 @@ module cld_route
   end
 
 `ifndef SYNTHESIS
-  // Assertions
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_checks
-    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       req_valid_o[p][v] |-> req_port_o[p][v] < cld_port_t'(NumPorts))
-      else $error("cld_route: request to a port that does not exist");
+  // Collect violations per input VC
+  logic [NumPorts-1:0][NumVcs-1:0] port_missing;
+  logic [NumPorts-1:0][NumVcs-1:0] kind_left;
+  logic [NumPorts-1:0][NumVcs-1:0] class_crossed;
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       req_valid_o[p][v] && v != int'(VcReqAdaptive) && v != int'(VcRspAdaptive)
-                       |-> req_vc_o[p][v] == cld_vc_t'(v) && req_port_o[p][v] == head_route_i[p][v].escape)
-      else $error("cld_route: escape or express head left its own VC kind or escape port");
-
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       req_valid_o[p][v] |-> (req_vc_o[p][v] >= VcRspEscape) == (v >= int'(VcRspEscape)))
-      else $error("cld_route: request crosses the message classes");
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        port_missing[p][v] = req_valid_o[p][v] && req_port_o[p][v] >= cld_port_t'(NumPorts);
+        kind_left[p][v] = req_valid_o[p][v] && v != int'(VcReqAdaptive) &&
+            v != int'(VcRspAdaptive) &&
+            (req_vc_o[p][v] != cld_vc_t'(v) || req_port_o[p][v] != head_route_i[p][v].escape);
+        class_crossed[p][v] = req_valid_o[p][v] &&
+            ((req_vc_o[p][v] >= VcRspEscape) != (v >= int'(VcRspEscape)));
+      end
     end
   end
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_missing == '0)
+  else $error("cld_route: request to a port that does not exist");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kind_left == '0)
+  else $error("cld_route: escape or express head left its own VC kind or escape port");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) class_crossed == '0)
+  else $error("cld_route: request crosses the message classes");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rsp_q.ack |-> !cfg_rsp_q.err)
   else $error("cld_route: table access refused");

@@ -91,6 +91,7 @@ module cld_router
   logic           [NumPorts-1:0]                                error_port;
   cld_route_err_t                                               route_err_d;
   cld_route_err_t                                               route_err_q;
+  cld_route_err_t                                               route_err_out;
   logic                                                         idle_q;
 
   assign ejection = {1'b1, port_region_i[NumDirs-1:0]};
@@ -294,38 +295,40 @@ module cld_router
     end
   end
 
+  // Register the report twice, so it appears in the cycle a routable head would have
+  // reached the output link.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_err_q <= '0;
-      idle_q      <= 1'b0;
+      route_err_q   <= '0;
+      route_err_out <= '0;
+      idle_q        <= 1'b0;
     end else begin
-      route_err_q <= route_err_d;
-      idle_q      <= (input_idle == '1) && outputs_idle;
+      route_err_q   <= route_err_d;
+      route_err_out <= route_err_q;
+      idle_q        <= (input_idle == '1) && outputs_idle;
     end
   end
 
-  assign route_err_o = route_err_q;
+  assign route_err_o = route_err_out;
   assign idle_o      = idle_q;
 
 `ifndef SYNTHESIS
   // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (vc_gnt & ~(vc_req & head_routable)) == '0)
+  else $error("cld_router: output VC granted without a routable head");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop & head_unroutable))
   else $error("cld_router: two unroutable heads sunk in one cycle");
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     in_flit_i[p].valid |-> port_present_i[p])
-    else $error("cld_router: flit on an absent port");
+                     in_credit_o[p].valid |-> port_present_i[p])
+    else $error("cld_router: credit returned on an absent port");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      out_flit_o[p].valid |-> port_present_i[p])
     else $error("cld_router: flit sent to an absent port");
-
-    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       vc_gnt[p][v] |-> vc_req[p][v] && head_routable[p][v])
-      else $error("cld_router: output VC granted without a routable head");
-    end
   end
 `endif
 

@@ -56,6 +56,12 @@ module cld_sw_alloc_xbar
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 output_req;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0][LevelWidth-1:0] output_level;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 output_gnt;
+  logic      [   NumVcs-1:0][ NUM_PORTS-1:0]                 vc_request;
+  logic      [   NumVcs-1:0][ NUM_PORTS-1:0][LevelWidth-1:0] vc_level;
+  logic      [   NumVcs-1:0][ NUM_PORTS-1:0]                 vc_grant;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 port_req;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0][LevelWidth-1:0] port_level;
+  logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 port_gnt;
   logic      [NUM_PORTS-1:0]                                 input_sent;
   logic      [NUM_PORTS-1:0]                                 input_used;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 select_d;
@@ -71,18 +77,32 @@ module cld_sw_alloc_xbar
   end
 
   // Pick one VC per input port
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_input_arb
-    cld_arb_prio_age #(
-        .N(NumVcs),
-        .LEVELS(Levels)
-    ) u_arb (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .req_i(req_i[p]),
-        .level_i(req_level_i[p]),
-        .gnt_o(input_gnt[p]),
-        .update_i(input_used[p])
-    );
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        vc_request[v][p] = req_i[p][v];
+        vc_level[v][p]   = req_level_i[p][v];
+      end
+    end
+  end
+
+  cld_arb_bank #(
+      .N(NumVcs),
+      .SLICES(NUM_PORTS),
+      .LEVELS(Levels)
+  ) u_input_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(vc_request),
+      .level_i(vc_level),
+      .gnt_o(vc_grant),
+      .update_i(input_used)
+  );
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_input_any
+    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+      assign input_gnt[p][v] = vc_grant[v][p];
+    end
 
     assign input_any[p] = |input_gnt[p];
   end
@@ -126,19 +146,26 @@ module cld_sw_alloc_xbar
   end
 
   // Pick one input per output port
-  for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_output_arb
-    cld_arb_prio_age #(
-        .N(NUM_PORTS),
-        .LEVELS(Levels)
-    ) u_arb (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .req_i(output_req[o]),
-        .level_i(output_level[o]),
-        .gnt_o(output_gnt[o]),
-        .update_i(sent_o[o])
-    );
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_output_swap
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_input
+      assign port_req[p][o]   = output_req[o][p];
+      assign port_level[p][o] = output_level[o][p];
+      assign output_gnt[o][p] = port_gnt[p][o];
+    end
   end
+
+  cld_arb_bank #(
+      .N(NUM_PORTS),
+      .SLICES(NUM_PORTS),
+      .LEVELS(Levels)
+  ) u_output_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(port_req),
+      .level_i(port_level),
+      .gnt_o(port_gnt),
+      .update_i(sent_o)
+  );
 
   // Keep a speculative grant only if its output VC was granted too
   always_comb begin

@@ -34,17 +34,25 @@ module cld_vc_alloc
     output logic                                              idle_o
 );
 
-  localparam int unsigned Requesters = 2 * NUM_PORTS;
+  localparam int unsigned NumClasses = 2;
+  localparam int unsigned ClassVcs = 3;
+  localparam int unsigned OutVcs = NUM_PORTS * NumVcs;
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
 
-  logic [NUM_PORTS-1:0][NumVcs-1:0]                  busy_q;
-  logic [NUM_PORTS-1:0][NumVcs-1:0][CreditWidth-1:0] credit_q;
-  logic [NUM_PORTS-1:0][NumVcs-1:0]                  grantable;
-  logic [NUM_PORTS-1:0][NumVcs-1:0]                  allocated;
-  logic [NUM_PORTS-1:0][NumVcs-1:0][ Requesters-1:0] arb_req;
-  logic [NUM_PORTS-1:0][NumVcs-1:0][ Requesters-1:0] arb_gnt;
-  logic [NUM_PORTS-1:0][NumVcs-1:0]                  send;
-  logic [NUM_PORTS-1:0][NumVcs-1:0]                  back;
+  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  busy_q;
+  logic [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_q;
+  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  grantable;
+  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  allocated;
+  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  send;
+  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  back;
+
+  // Requests and grants seen from each input port, one bit per output VC
+  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] escape_own;
+  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] escape_fallback;
+  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] pick_fallback;
+  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] port_req;
+  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] port_gnt;
+  logic [NUM_PORTS-1:0][NumClasses-1:0]                  fallback_first_q;
 
   // Mark grantable output VCs
   // An adaptive VC on a router link waits until the downstream buffer is empty, so a
@@ -61,63 +69,112 @@ module cld_vc_alloc
     end
   end
 
-  // Gather requests per output VC
-  // Requester 2p is the same-kind input VC of port p, 2p+1 is its adaptive VC
-  // falling back to escape.
-  always_comb begin
-    arb_req = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (req_valid_i[p][v] && int'(req_port_i[p][v]) < NUM_PORTS) begin
-          if (req_vc_i[p][v] == cld_vc_t'(v)) begin
-            arb_req[req_port_i[p][v]][v][2*p] = grantable[req_port_i[p][v]][v];
-          end else begin
-            arb_req[req_port_i[p][v]][req_vc_i[p][v]][2*p+1] =
-                grantable[req_port_i[p][v]][req_vc_i[p][v]];
+  // Decode requests per input port
+  // An escape output VC hears both the escape head of a port and its adaptive head
+  // falling back. Adaptive and express output VCs hear only their own kind.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_req_port
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_out_port
+      for (genvar c = 0; c < NumClasses; c++) begin : gen_class
+        localparam int unsigned EscapeVc = c * ClassVcs;
+        localparam int unsigned AdaptiveVc = EscapeVc + 1;
+        localparam int unsigned ExpressVc = EscapeVc + 2;
+
+        assign escape_own[p][o][EscapeVc] = req_valid_i[p][EscapeVc] &&
+            req_port_i[p][EscapeVc] == cld_port_t'(o) &&
+            req_vc_i[p][EscapeVc] == cld_vc_t'(EscapeVc);
+        assign escape_fallback[p][o][EscapeVc] = req_valid_i[p][AdaptiveVc] &&
+            req_port_i[p][AdaptiveVc] == cld_port_t'(o) &&
+            req_vc_i[p][AdaptiveVc] == cld_vc_t'(EscapeVc);
+
+        // Pick between the two heads of this port by age, so neither is starved
+        assign pick_fallback[p][o][EscapeVc] = escape_fallback[p][o][EscapeVc] &&
+            (!escape_own[p][o][EscapeVc] || fallback_first_q[p][c]);
+
+        assign port_req[p][o][EscapeVc] = grantable[o][EscapeVc] &&
+            (escape_own[p][o][EscapeVc] || escape_fallback[p][o][EscapeVc]);
+        assign port_req[p][o][AdaptiveVc] = grantable[o][AdaptiveVc] &&
+            req_valid_i[p][AdaptiveVc] && req_port_i[p][AdaptiveVc] == cld_port_t'(o) &&
+            req_vc_i[p][AdaptiveVc] == cld_vc_t'(AdaptiveVc);
+        assign port_req[p][o][ExpressVc] = grantable[o][ExpressVc] &&
+            req_valid_i[p][ExpressVc] && req_port_i[p][ExpressVc] == cld_port_t'(o) &&
+            req_vc_i[p][ExpressVc] == cld_vc_t'(ExpressVc);
+
+        assign escape_own[p][o][AdaptiveVc] = 1'b0;
+        assign escape_own[p][o][ExpressVc] = 1'b0;
+        assign escape_fallback[p][o][AdaptiveVc] = 1'b0;
+        assign escape_fallback[p][o][ExpressVc] = 1'b0;
+        assign pick_fallback[p][o][AdaptiveVc] = 1'b0;
+        assign pick_fallback[p][o][ExpressVc] = 1'b0;
+      end
+    end
+  end
+
+  // Serve the other head of a port first after a contested grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallback_first_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          for (int o = 0; o < NUM_PORTS; o++) begin
+            if (port_gnt[p][o][c*ClassVcs] && escape_own[p][o][c*ClassVcs] &&
+                escape_fallback[p][o][c*ClassVcs]) begin
+              fallback_first_q[p][c] <= !pick_fallback[p][o][c*ClassVcs];
+            end
           end
         end
       end
     end
   end
 
-  // Arbitrate each output VC
-  for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_out_port
-    for (genvar w = 0; w < NumVcs; w++) begin : gen_out_vc
-      logic [Requesters-1:0] express;
+  // Arbitrate every output VC by age over the input ports
+  // Requesters of one output VC are all of one kind, so no priority level is needed
+  // here. Express priority is applied in switch allocation.
+  cld_arb_bank #(
+      .N(NUM_PORTS),
+      .SLICES(OutVcs),
+      .LEVELS(1)
+  ) u_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(port_req),
+      .level_i('0),
+      .gnt_o(port_gnt),
+      .update_i('1)
+  );
 
-      for (genvar r = 0; r < Requesters; r++) begin : gen_level
-        assign express[r] = (w == int'(VcReqExpress) || w == int'(VcRspExpress));
+  // Mark allocated output VCs
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        allocated[o][w] = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          allocated[o][w] = allocated[o][w] || port_gnt[p][o][w];
+        end
       end
-
-      cld_arb_prio_age #(
-          .N(Requesters),
-          .LEVELS(2)
-      ) u_arb (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .req_i(arb_req[o][w]),
-          .level_i(express),
-          .gnt_o(arb_gnt[o][w]),
-          .update_i(|arb_gnt[o][w])
-      );
-
-      assign allocated[o][w] = |arb_gnt[o][w];
     end
   end
 
   // Return grants to input VCs
-  always_comb begin
-    gnt_o = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (req_valid_i[p][v] && int'(req_port_i[p][v]) < NUM_PORTS) begin
-          if (req_vc_i[p][v] == cld_vc_t'(v)) begin
-            gnt_o[p][v] = arb_gnt[req_port_i[p][v]][v][2*p];
-          end else begin
-            gnt_o[p][v] = arb_gnt[req_port_i[p][v]][req_vc_i[p][v]][2*p+1];
-          end
-        end
+  // Every input VC requests one output VC at a time, so an OR over the ports is exact.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_gnt
+    for (genvar c = 0; c < NumClasses; c++) begin : gen_class
+      localparam int unsigned EscapeVc = c * ClassVcs;
+
+      logic [NUM_PORTS-1:0] escape_hit;
+      logic [NUM_PORTS-1:0] adaptive_hit;
+      logic [NUM_PORTS-1:0] express_hit;
+
+      for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_out
+        assign escape_hit[o] = port_gnt[p][o][EscapeVc] && !pick_fallback[p][o][EscapeVc];
+        assign adaptive_hit[o] = (port_gnt[p][o][EscapeVc] && pick_fallback[p][o][EscapeVc]) ||
+            port_gnt[p][o][EscapeVc+1];
+        assign express_hit[o] = port_gnt[p][o][EscapeVc+2];
       end
+
+      assign gnt_o[p][EscapeVc]   = |escape_hit;
+      assign gnt_o[p][EscapeVc+1] = |adaptive_hit;
+      assign gnt_o[p][EscapeVc+2] = |express_hit;
     end
   end
 
@@ -189,43 +246,62 @@ module cld_vc_alloc
     end
   end
 
+  // Collect violations per output VC
+  // Each check is gathered into one vector and asserted once, which keeps the router
+  // cheap to elaborate.
+  logic [NUM_PORTS-1:0][NumVcs-1:0] credit_high;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] sent_dry;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] credit_spare;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] head_early;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] body_stray;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] grant_blocked;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] grant_twice;
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        credit_high[o][w]   = credit_q[o][w] > FullCredit;
+        sent_dry[o][w]      = send[o][w] && credit_q[o][w] == '0;
+        credit_spare[o][w]  = back[o][w] && !send[o][w] && credit_q[o][w] == FullCredit;
+        head_early[o][w]    = send[o][w] && sent_head_i[o] && open_q[o][w];
+        body_stray[o][w]    = send[o][w] && !sent_head_i[o] && !open_q[o][w];
+        grant_blocked[o][w] = allocated[o][w] && !grantable[o][w];
+        grant_twice[o][w]   = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int q = p + 1; q < NUM_PORTS; q++) begin
+            if (port_gnt[p][o][w] && port_gnt[q][o][w]) begin
+              grant_twice[o][w] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Assertions
-  for (genvar o = 0; o < NUM_PORTS; o++) begin : gen_checks
-    for (genvar w = 0; w < NumVcs; w++) begin : gen_vc
-      assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[o][w] <= FullCredit)
-      else $error("cld_vc_alloc: credit count above buffer depth");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_high == '0)
+  else $error("cld_vc_alloc: credit count above buffer depth");
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       sent_i[o] && sent_vc_i[o] == cld_vc_t'(w) |-> credit_q[o][w] != '0)
-      else $error("cld_vc_alloc: flit sent without a credit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_dry == '0)
+  else $error("cld_vc_alloc: flit sent without a credit");
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       credit_i[o].valid && credit_i[o].vc == cld_vc_t'(w) |->
-                       credit_q[o][w] != FullCredit || (sent_i[o] && sent_vc_i[o] == cld_vc_t'(w)))
-      else $error("cld_vc_alloc: credit returned for an empty VC");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_spare == '0)
+  else $error("cld_vc_alloc: credit returned for an empty VC");
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       sent_i[o] && sent_vc_i[o] == cld_vc_t'(w) && sent_head_i[o] |-> !open_q[o][w])
-      else $error("cld_vc_alloc: second packet started on an output VC before the tail");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_early == '0)
+  else $error("cld_vc_alloc: second packet started on an output VC before the tail");
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       sent_i[o] && sent_vc_i[o] == cld_vc_t'(w) && !sent_head_i[o] |-> open_q[o][w])
-      else $error("cld_vc_alloc: body flit on an output VC with no packet open");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_stray == '0)
+  else $error("cld_vc_alloc: body flit on an output VC with no packet open");
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arb_gnt[o][w]))
-      else $error("cld_vc_alloc: output VC granted twice");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_blocked == '0)
+  else $error("cld_vc_alloc: output VC granted while not grantable");
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni) allocated[o][w] |-> grantable[o][w])
-      else $error("cld_vc_alloc: output VC granted while not grantable");
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_twice == '0)
+  else $error("cld_vc_alloc: output VC granted twice");
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_input_checks
-    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
-      assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[p][v] |-> req_valid_i[p][v])
-      else $error("cld_vc_alloc: grant to an input VC that did not request");
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_valid_i) == '0)
+  else $error("cld_vc_alloc: grant to an input VC that did not request");
 `endif
 
 endmodule
