@@ -12,15 +12,13 @@ MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.
 
 all: lint test elab
 
-# Lint the shipped build with Verilator and slang. Verilator and Yosys expand
-# every router instance, so they read the build at the small configuration,
-# which contains every module; slang reads the default configuration.
+# Lint the shipped build with Verilator and slang
 SMALL_TOP = cld_noc_mem_small
 SMALL_FILELIST = syn/$(SMALL_TOP).f
 
 lint:
-	@echo "[lint] verilator -Wall $(SMALL_FILELIST)"
-	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SMALL_FILELIST) --top-module $(SMALL_TOP)
+	@echo "[lint] verilator -Wall $(FILELIST)"
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(FILELIST) --top-module $(TOP)
 	@echo "[lint] slang $(FILELIST)"
 	slang --quiet -f $(FILELIST) --top $(TOP)
 

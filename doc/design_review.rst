@@ -1,0 +1,170 @@
+Design review
+=============
+
+The architecture was reviewed before design work by readers who had only the
+requirements and the plan. Each of them worked concrete cases through it and
+reported only faults that could be shown with a failing case. A second reading
+of the plan against the requirements found six more cases (S1 to S6). The
+plan was changed as stated below, and every finding has a test or run that
+covers it.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Four five-flit packets around the routers (5,5), (6,5), (6,6) and
+       (5,6) each turn once. Each head is granted the next adaptive VC as soon
+       as the previous tail has left, so it waits behind that tail in a full
+       buffer. No head reaches the front of its buffer, so none can fall back
+       to escape, and the ring deadlocks.
+     - high
+     - An adaptive output VC on a router-to-router link is granted only when
+       it is free and all its credits have returned. Escape and express VCs
+       are reusable once the tail has left.
+     - ``router/adaptive_reuse`` checks every grant of an adaptive VC on a router link against an empty downstream buffer. ``mesh_default/adaptive_ring`` (``make measure``) builds the ring.
+   * - R2
+     - With application-specific tables for one flow from (1,0) to the access
+       point at (3,2), the escape route goes east first, but the adaptive mask
+       at (1,0) also holds north. A read that goes north finds no entry at
+       (1,1) and is sunk.
+     - high
+     - The table builder gives a valid escape entry to every router that a
+       class can reach through adaptive masks and escape ports, checks
+       acyclicity over that closure, and drops a mask port whose neighbour has
+       no entry for a class that uses the destination.
+     - The C model checks the closure in every mesh test. ``mesh/small_app_cross``, and ``mesh_default/app_r2_single_flow`` (``make measure``).
+   * - R3
+     - One eight-entry access-point table serves both regions. A weight read
+       picks access point 6, which the west region does not have.
+     - medium
+     - Each interface has one eight-entry table per region, and a written entry
+       at or above that region's access-point count is refused with PSLVERR.
+     - ``ni_init/errors`` (refused entry), ``top_small/ap_spread``
+   * - R4
+     - An exclusive read and write of one tile and ID get different tracking
+       entries at the target and so different region IDs. A region monitor
+       cannot pair them, and another tile can succeed on the reservation.
+     - medium
+     - Exclusive access is not supported. An exclusive request is performed as
+       a normal access and answered OKAY, never EXOKAY.
+     - ``ni_init/errors``, ``top_small/errors``
+   * - R5
+     - Stream build. With a window of three and an 8-bit sequence, packets 255
+       and 256 both map to slot base plus 0.
+     - high
+     - Window sizes are powers of two, the sequence number is at least one bit
+       wider than the window index, and the slot is the base plus the
+       sequence's low bits, as :doc:`stream` specifies. The stream build is
+       not built yet.
+     - in the test plan of :doc:`stream`
+   * - R6
+     - With the network idle and DRAIN clear, the idle tree reads all ones.
+       Software sets DRAIN and reads DRAINED at once while an interface that
+       has not yet seen DRAIN injects a read, and table writes land with a
+       packet in flight.
+     - high
+     - Node idle includes having seen DRAIN. DRAINED is DRAIN AND an
+       equal-depth idle snapshot taken after DRAIN has reached every node, and
+       it drops when DRAIN clears. Table writes are refused unless drained.
+     - ``cfg/drain_race``, ``cfg/drain_random``, ``top_small/drain``
+   * - R7
+     - The cut between rows 3 and 4 keeps five links each way. Near
+       saturation most traffic rides escape routes, and an unbalanced escape
+       table saturates the cut links at about 0.28 flit per node per cycle or
+       below.
+     - high
+     - The table builder balances escape crossings of the narrow cuts and
+       reports the escape load of every link. A head waits a programmable
+       escape patience for an adaptive VC before it requests escape.
+     - ``mesh/small_saturation``, ``mesh/small_saturation_escape`` and the model's per-link load report. The default tables are still unbalanced (see :doc:`known_issues`).
+   * - R8
+     - Allocation, crossbar, link, downstream stage 1 and the credit wire make a
+       five-cycle credit loop against four-flit buffers, so one VC alone
+       streams at most 0.8 flit per cycle.
+     - medium
+     - None to the depth, which the requirements fix at four flits. Two
+       active VCs fill a link.
+     - ``router/stream_escape``, ``router/stream_express`` (0.800 flit per cycle)
+   * - R9
+     - A 64-entry table read in the link cycle takes about 1.2 ns against the
+       half period left after the wire.
+     - medium
+     - Lookahead routing. Each router keeps copies of its neighbours' tables
+       and reads the next hop's entry in stage 1, so router-to-router links
+       are wire only.
+     - ``make synth`` on ``cld_router`` at the slow corner, and ``mesh/small_zero_load`` (every route at 3h+4)
+   * - R10
+     - AW and W beats 0 to 3 are accepted, then the network alone is reset.
+       The master sends beats 4 to 7, which the reopened port pairs with the
+       next AW, and the lost B never arrives.
+     - high
+     - The tile side counts the W beats owed by bursts accepted before the
+       reset and drops them, keeps the outstanding bursts per ID, and ends
+       each with SLVERR in per-ID order before any new response of that ID.
+     - ``ni_init/net_reset_write``, ``ni_init/net_reset_read``, ``top_small/network_reset``
+   * - R11
+     - A two-chunk write has chunk 0 issued when its tile is reset. Chunk 1
+       never leaves, and the old entry waits forever, blocking every later B
+       of that ID.
+     - high
+     - The network side cuts each open burst to the chunks issued, retires the
+       tile's bursts without output, and reopens the port only when the
+       reorder-buffer lists are empty.
+     - ``ni_init/tile_reset``, ``rob/flush``, ``rob/case_flush_cut``, ``top_small/tile_reset``
+   * - S1
+     - A read waits 200 cycles in a region when DRAIN is set. Routers are
+       empty and initiators have stopped issuing, so DRAINED reads 1 and table
+       writes are accepted. The response then meets half-written tables.
+     - high
+     - Node idle also requires no unanswered chunk in the initiator and an
+       empty tracking table and response buffers in every target.
+     - ``ni_init/drain``, ``top_small/drain``
+   * - S2
+     - One tile streams 128-byte reads six hops from an access point. Under
+       the rule of R1 a five-flit response on one adaptive VC frees the VC
+       only when its last credit is back, so the stream gets 0.5 flit per
+       cycle, 64% of the tile port against the 90% required.
+     - high
+     - A head asks for the escape VC at once when no adaptive VC it may use can be granted, so successive packets alternate between the adaptive and escape VCs. Ejection links and the injection link are exempt from the rule of R1, because their receivers are sinks. One stream then gets 0.833 flit per cycle.
+     - ``router/stream_adaptive``, ``router/stream_rsp_adaptive``
+   * - S3
+     - Reads R1 and R2 of one flag with ID 0. R1 is delayed on an adaptive
+       path, R2 reads 0, another tile sets the flag, R1 reads 1, and the tile
+       sees 1 then 0. The beats of a FIXED read fail in the same way.
+     - high
+     - A read chunk is held until every earlier same-ID read chunk that
+       overlaps its bytes has been answered, including chunks of the same
+       FIXED burst.
+     - ``rob/case_read_hold``, ``rob/case_fixed_read``, ``ni_init/ordering``, and the message model of :doc:`ordering_model`
+   * - S4
+     - Stream build. A network reset with eight beats of a frame received
+       joins the old beats to the next frame, and a tile reset can discard
+       packets without returning credits.
+     - high
+     - Interrupted transmit frames are discarded through TLAST, open receive
+       frames end with an error-marked TLAST, and packets discarded in a tile
+       reset return their credits, as :doc:`stream` specifies. The stream
+       build is not built yet.
+     - in the test plan of :doc:`stream`
+   * - S5
+     - After a network reset the tile side ends an outstanding write with
+       SLVERR while five of its W beats are still owed, so B precedes WLAST.
+     - high
+     - The tile side keeps the IDs of accepted write bursts in AW order until
+       WLAST and sends each SLVERR B only after that burst's own last W beat.
+     - ``ni_init/net_reset_write``
+   * - S6
+     - A stream TDEST names a valid node with a port that leads to another
+       router. The packet is sent there, comes back, and circulates forever.
+     - high
+     - At the destination node a router treats a destination port that is
+       neither the local port nor a region-facing port as unroutable, sinks
+       the packet and reports a route error. The stream build's check of TDEST
+       before injection is specified in :doc:`stream` and not built yet.
+     - ``router/unroutable``, ``router/unroutable_center``

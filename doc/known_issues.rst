@@ -1,0 +1,67 @@
+Known issues
+============
+
+This list holds every failing test, missed or unmeasured target, feature not
+yet built and known weakness of the block as it stands. Each line gives the
+reason. A failing test in this list is marked ``xfail`` in its test list, so
+it runs and is reported but does not fail ``make test``.
+
+Failing tests
+-------------
+
+KNOWN_TESTS
+
+Targets not yet measured
+------------------------
+
+- Zero-load latency at most 3h+4 on every route of the default tables: the
+  8x8 mesh testbench (``dv/mesh_default``, ``make measure``) does not build in
+  Verilator on a 24 GiB machine, because Verilator elaborates each of the 56
+  router instances separately. The small configuration meets 3h+4 exactly on
+  every one of its 324 routes (``make test``, ``mesh/small_zero_load``).
+- Saturation throughput of 0.28 flit per node per cycle with adaptive tables:
+  measured on the small configuration only (``mesh/small_saturation``). The
+  default-configuration run is in ``dv/mesh_default`` for ``make measure``.
+- Express latency at most 3h+16: measured on the small configuration only
+  (``mesh/small_express``).
+- Interface bandwidth of 90% of the tile port: the unit figure is 100% with an
+  ideal target (``ni_init/bandwidth``). The top-level measurement on the 8x8
+  build (``dv/top``, ``make measure``) has not run, for the memory reason
+  above.
+- Router timing at 480 MHz on ASAP7: SYNTH_RESULT
+
+Features not yet built
+----------------------
+
+- The stream build (``cld_ni_stream`` and ``cld_noc_stream``), with the rules
+  of findings R5, S4 and S6 that belong to it.
+- SymbiYosys proofs on one router and on a 3x3 mesh with a 1x1 region, the
+  ``coverage`` and ``formal`` targets, and the place-and-route run
+  (``make pnr``).
+
+Weaknesses
+----------
+
+- Verilator lint and the Yosys elaboration check read the memory build at the
+  small configuration (``syn/cld_noc_mem_small.sv``), which contains every
+  module and every line of RTL. slang reads the default configuration. The
+  default configuration needs more than 12 GiB in both Verilator and Yosys.
+- ``make lint test elab`` takes about 40 minutes on an eight-core machine,
+  against the 10 minutes aimed at, mostly in Verilator builds of router
+  meshes and in Yosys.
+- The default escape tables built by the C model are unbalanced across the
+  cut between rows 3 and 4 (busiest escape link 5.62 against an even share of
+  2.85 for uniform traffic), which bounds escape-only throughput near 0.18
+  flit per node per cycle and puts the adaptive 0.28 target at risk.
+- The router requests escape at once when no adaptive VC is grantable, which
+  is the fix for finding S2. On router-to-router links the escape patience
+  then acts only when an adaptive VC is grantable but the head lost
+  allocation, so more traffic takes escape near saturation than finding R7
+  assumed.
+- The reorder buffer reserves a read slot again while up to three read-data
+  entries of its previous chunk are still leaving from registers, and a write
+  entry one cycle before its B leaves. No data error was seen, but the
+  specification does not yet state when a slot is free.
+- Asynchronous FIFO outputs drop asynchronously when the other side enters
+  reset, so a transfer on that clock edge can be half taken on the side that
+  is not in reset.
