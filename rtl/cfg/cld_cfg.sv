@@ -181,8 +181,10 @@ module cld_cfg
   assign table_offset = node_offset[11] || !node_offset[10];
   assign table_refused = apb_req_i.pwrite && table_offset && !drained;
 
+  // Start an access in its setup phase, or in its access phase when the setup phase fell in
+  // the last cycles of the synchronized reset. The master holds the access phase until PREADY.
   assign busy = (step_q != '0) || apb_rsp_q.pready;
-  assign setup = apb_req_i.psel && !apb_req_i.penable && !busy;
+  assign setup = apb_req_i.psel && !busy;
 
   assign unused_apb = ^{apb_req_i.pprot, apb_req_i.pstrb};
 
@@ -488,7 +490,9 @@ module cld_cfg
   else $error("PREADY outside an access phase");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   apb_req_i.psel && apb_req_i.penable |-> busy)
+                   apb_req_i.psel && apb_req_i.penable |-> busy || $past(
+      !rst_ni
+  ))
   else $error("APB access phase without a setup phase");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(node_ack))

@@ -166,39 +166,61 @@ module cld_async_fifo #(
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n) ptr_t'(wr_ptr_q - gray_to_bin(
+  // A reset that powers up asserted has no edge in simulation, so the flops behind it are
+  // only cleared at their first clock edge. State checks therefore also wait for the joint
+  // reset, and the reset checks start at the second edge of their clock.
+  // The edge flags exist only in simulation and need a declared start value.
+  // verilator lint_off PROCASSINIT
+  logic wr_edge_seen = 1'b0;
+  logic rd_edge_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  // Mark the first clock edges
+  always_ff @(posedge wr_clk_i) begin
+    wr_edge_seen <= 1'b1;
+  end
+
+  always_ff @(posedge rd_clk_i) begin
+    rd_edge_seen <= 1'b1;
+  end
+
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n || !joint_rst_n)
+                   ptr_t'(wr_ptr_q - gray_to_bin(
       rd_ptr_gray_wr
   )) <= ptr_t'(DEPTH))
   else $error("cld_async_fifo: write level above depth");
 
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n) wr_fire |-> !wr_full)
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n || !joint_rst_n) wr_fire |-> !wr_full)
   else $error("cld_async_fifo: push when full");
 
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n) $countones(
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n || !joint_rst_n) $countones(
       wr_ptr_gray_q ^ $past(wr_ptr_gray_q)
   ) <= 1)
   else $error("cld_async_fifo: write pointer moved more than one Gray step");
 
-  assert property (@(posedge wr_clk_i) wr_ready_o |-> wr_active_o && wr_rst_ni && rd_rst_ni)
+  assert property (@(posedge wr_clk_i) wr_edge_seen && wr_ready_o |->
+                   wr_active_o && wr_rst_ni && rd_rst_ni)
   else $error("cld_async_fifo: write accepted during reset");
 
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n) ptr_t'(gray_to_bin(
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n || !joint_rst_n) ptr_t'(gray_to_bin(
       wr_ptr_gray_rd
   ) - rd_ptr_q) <= ptr_t'(DEPTH))
   else $error("cld_async_fifo: read level above depth");
 
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n) rd_fire |-> !rd_empty)
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n || !joint_rst_n)
+                   rd_fire |-> !rd_empty)
   else $error("cld_async_fifo: pop when empty");
 
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n) $countones(
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n || !joint_rst_n) $countones(
       rd_ptr_gray_q ^ $past(rd_ptr_gray_q)
   ) <= 1)
   else $error("cld_async_fifo: read pointer moved more than one Gray step");
 
-  assert property (@(posedge rd_clk_i) rd_valid_o |-> rd_active_o && wr_rst_ni && rd_rst_ni)
+  assert property (@(posedge rd_clk_i) rd_edge_seen && rd_valid_o |->
+                   rd_active_o && wr_rst_ni && rd_rst_ni)
   else $error("cld_async_fifo: data presented during reset");
 
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n)
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n || !joint_rst_n)
                    rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(
       rd_data_o
   ))

@@ -24,9 +24,20 @@ module cld_rst_sync #(
   );
 
 `ifndef SYNTHESIS
-  // Assertions: the first edge in reset is skipped because an output that
-  // powered up low saw no reset edge and updates only on that clock edge
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !rst_no)
+  // Assertions
+  // An input that powers up asserted has no edge in simulation, so the stages are only
+  // cleared at the first clock edge, which the check skips. $past cannot mark that edge
+  // because its first sample is random as well. The flag exists only in simulation and
+  // needs a start value.
+  // verilator lint_off PROCASSINIT
+  logic edge_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    edge_seen <= 1'b1;
+  end
+
+  assert property (@(posedge clk_i) edge_seen && !rst_ni |-> !rst_no)
   else $error("cld_rst_sync: output released while input in reset");
 `endif
 

@@ -283,6 +283,17 @@ module cld_axi_mux
 
 `ifndef SYNTHESIS
   // Assertions
+  // Skip the first clock edge in the reset checks
+  // A reset that powers up asserted has no edge in simulation, so the flops behind it are only
+  // cleared at the first clock edge. The flag exists only in simulation and needs a start value.
+  // verilator lint_off PROCASSINIT
+  logic edge_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    edge_seen <= 1'b1;
+  end
+
   logic r_in_burst_q;
   logic [RegionIdWidth-1:0] r_id_q;
 
@@ -330,8 +341,8 @@ module cld_axi_mux
   ))
   else $error("cld_axi_mux: W changed while stalled");
 
-  assert property (@(posedge clk_i) !rst_ni |-> !out_req_o.ar_valid && !out_req_o.aw_valid &&
-                   !out_req_o.w_valid)
+  assert property (@(posedge clk_i) edge_seen && !rst_ni |->
+                   !out_req_o.ar_valid && !out_req_o.aw_valid && !out_req_o.w_valid)
   else $error("cld_axi_mux: request valid in reset");
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : gen_input_checks

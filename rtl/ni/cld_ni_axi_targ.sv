@@ -535,6 +535,17 @@ module cld_ni_axi_targ
 
 `ifndef SYNTHESIS
   // Assertions
+  // Skip the first clock edge in the reset checks
+  // A reset that powers up asserted has no edge in simulation, so the flops behind it are only
+  // cleared at the first clock edge. The flag exists only in simulation and needs a start value.
+  // verilator lint_off PROCASSINIT
+  logic edge_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    edge_seen <= 1'b1;
+  end
+
   logic [CountWidth-1:0] best_effort_held;
 
   always_comb begin
@@ -600,8 +611,9 @@ module cld_ni_axi_targ
   ))
   else $error("cld_ni_axi_targ: W changed while stalled");
 
-  assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid &&
-                   !axi_req_o.w_valid && !axi_req_o.r_ready && !axi_req_o.b_ready)
+  assert property (@(posedge clk_i) edge_seen && !rst_ni |->
+                   !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid &&
+                   !axi_req_o.r_ready && !axi_req_o.b_ready)
   else $error("cld_ni_axi_targ: AXI transfer possible in reset");
 
   // One response per request

@@ -355,6 +355,17 @@ module cld_targ_inject
 
 `ifndef SYNTHESIS
   // Assertions
+  // Skip the first clock edge in the reset checks
+  // A reset that powers up asserted has no edge in simulation, so the flops behind it are only
+  // cleared at the first clock edge. The flag exists only in simulation and needs a start value.
+  // verilator lint_off PROCASSINIT
+  logic edge_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    edge_seen <= 1'b1;
+  end
+
   logic read_interleave;
 
   assign read_interleave = axi_rsp_i.r_valid && r_in_burst_q && (r_entry != r_entry_q);
@@ -398,7 +409,7 @@ module cld_targ_inject
                    free_o |-> entry_express_i[free_index_o] == free_express_o)
   else $error("cld_targ_inject: entry retired by the other class");
 
-  assert property (@(posedge clk_i) !rst_ni |-> !r_ready_o)
+  assert property (@(posedge clk_i) edge_seen && !rst_ni |-> !r_ready_o)
   else $error("cld_targ_inject: R accepted in reset");
 `endif
 
