@@ -102,8 +102,8 @@ module cld_top_tb;
         .clk  (clk_noc),
         .rst_n(rst_noc_n)
     );
-    assign region_req[p] = port_if.req;
-    assign port_if.rsp   = region_rsp[p];
+    assign port_if.req = region_req[p];
+    assign region_rsp[p] = port_if.rsp;
     initial region_vif[p] = port_if;
   end
 
