@@ -13,9 +13,6 @@ MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.
 all: lint test elab
 
 # Lint the shipped build with Verilator and slang
-SMALL_TOP = cld_noc_mem_small
-SMALL_FILELIST = syn/$(SMALL_TOP).f
-
 lint:
 	@echo "[lint] verilator -Wall $(FILELIST)"
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(FILELIST) --top-module $(TOP)
@@ -34,8 +31,8 @@ measure:
 # Elaborate in Yosys and look for latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
-	@echo "[elab] yosys read_slang $(SMALL_FILELIST)"
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl -- $(SMALL_FILELIST) $(SMALL_TOP)
+	@echo "[elab] yosys read_slang $(FILELIST)"
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl -- $(FILELIST) $(TOP)
 
 # Model-check the ordering protocol (rumur from Debian)
 model:

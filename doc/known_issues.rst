@@ -42,13 +42,12 @@ Features not yet built
 Weaknesses
 ----------
 
-- Verilator lint and the Yosys elaboration check read the memory build at the
-  small configuration (``syn/cld_noc_mem_small.sv``), which contains every
-  module and every line of RTL. slang reads the default configuration. The
-  default configuration needs more than 12 GiB in both Verilator and Yosys.
 - ``make lint test elab`` takes about 40 minutes on an eight-core machine,
-  against the 10 minutes aimed at, mostly in Verilator builds of router
-  meshes and in Yosys.
+  against the 10 minutes aimed at. Verilator and Yosys elaborate each of the
+  56 routers and interfaces separately, so the default-configuration lint
+  takes about 4.5 minutes and 4 GiB, the elaboration check about 16 minutes
+  and 5 GiB, and each testbench with a mesh of routers several minutes to
+  build.
 - The default escape tables built by the C model are unbalanced across the
   cut between rows 3 and 4 (busiest escape link 5.62 against an even share of
   2.85 for uniform traffic), which bounds escape-only throughput near 0.18

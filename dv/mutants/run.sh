@@ -20,16 +20,7 @@ run_row() {
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv "$work/"
-  if ! python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(f"line {number} of {path} no longer reads: {old}")
-indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
+  if ! dv/mutants/apply.py "$work/$file" "$line" "$old" "$new"
   then
     echo "[BROKEN] $id: table row does not match the source"
     return

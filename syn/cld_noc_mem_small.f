@@ -1,2 +1,0 @@
--f rtl/cld_noc_mem.f
-syn/cld_noc_mem_small.sv
