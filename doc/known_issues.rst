@@ -9,16 +9,38 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-KNOWN_TESTS
+- ``router/patience_held`` expects a head whose adaptive VC is held to wait
+  out the escape patience before it falls back, as the architecture's first
+  plan had it. The router specification now sends such a head to escape at
+  once (the fix of finding S2), so the test's expected value must follow the
+  specification. The design is not at fault.
+- ``top_small/bursts`` stops in the testbench with a null object reference in
+  its burst generator (``make_ax``) before any burst is sent. The testbench
+  must be fixed. Every burst type and size is still covered at unit level by
+  ``ni_init/bursts``.
+- ``top_small/network_reset`` expects OKAY for a write that the tile master
+  issued in the cycle before the network reset was asserted, where the
+  interface specification requires SLVERR for every burst outstanding at the
+  reset, and then reports a read of those bytes as a data mismatch. The
+  testbench must take its snapshot in the cycle the reset is asserted. The
+  reset behaviour itself is covered by ``ni_init/net_reset_write`` and
+  ``ni_init/net_reset_read``.
+
+Mutant M09 (``!=`` to ``==`` at the write-entry page check of
+``cld_ni_init_net``) survives every test in ``dv/ni_init``. It makes the
+interface forget the earlier blocks of a write burst, so a later same-ID write
+to the first block of a burst that is still unanswered is not held. A directed
+test of that case is needed, and until it exists the mutants of that file are
+not run in CI.
 
 Targets not yet measured
 ------------------------
 
-- Zero-load latency at most 3h+4 on every route of the default tables: the
-  8x8 mesh testbench (``dv/mesh_default``, ``make measure``) does not build in
-  Verilator on a 24 GiB machine, because Verilator elaborates each of the 56
-  router instances separately. The small configuration meets 3h+4 exactly on
-  every one of its 324 routes (``make test``, ``mesh/small_zero_load``).
+- Zero-load latency on the default tables is measured outside CI only
+  (``make measure``, ``mesh_default/zero_load``: all 4,648 routes within
+  3h+4), because the 8x8 mesh testbench takes about 16 minutes to build. The
+  other 8x8 mesh tests in ``dv/mesh_default`` (random traffic, the R1 ring,
+  application-specific tables) have not been run.
 - Saturation throughput of 0.28 flit per node per cycle with adaptive tables:
   measured on the small configuration only (``mesh/small_saturation``). The
   default-configuration run is in ``dv/mesh_default`` for ``make measure``.
@@ -26,9 +48,13 @@ Targets not yet measured
   (``mesh/small_express``).
 - Interface bandwidth of 90% of the tile port: the unit figure is 100% with an
   ideal target (``ni_init/bandwidth``). The top-level measurement on the 8x8
-  build (``dv/top``, ``make measure``) has not run, for the memory reason
-  above.
-- Router timing at 480 MHz on ASAP7: SYNTH_RESULT
+  build (``dv/top``, ``make measure``) has not been run, and neither have the
+  other 8x8 top-level tests in that list (smoke, west-edge detour, access-point
+  spread).
+- Router timing has been checked on the synthesized netlist only (``make
+  synth``: worst setup slack +155 ps at 2,083 ps, slow corner, no wires).
+  Hold, the fast corner and the other units have not been timed, and place
+  and route has not been run.
 
 Features not yet built
 ----------------------

@@ -11,6 +11,9 @@ parallel=${MUTANT_PARALLEL:-4}
 run_row() {
   local id=$1 file=$2 line=$3 op=$4 old=$5 new=$6 test=$7 waiver=${9:-}
   local work="$root/$id" tb=${test%%/*} name=${test#*/} output
+  if [ -n "${MUTANT_ONLY:-}" ] && ! grep -qw "$id" <<<"$MUTANT_ONLY"; then
+    return
+  fi
   if ! grep -qxF "$file" "$enabled" && ! grep -qxF "${file%/*}/" "$enabled"; then
     echo "[skip] $id $file:$line (unit not yet enabled)"
     return
@@ -19,7 +22,7 @@ run_row() {
   # Copy the sources and apply the fault
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv "$work/"
+  cp -r rtl dv sw "$work/"
   if ! dv/mutants/apply.py "$work/$file" "$line" "$old" "$new"
   then
     echo "[BROKEN] $id: table row does not match the source"
@@ -44,7 +47,7 @@ run_row() {
   rm -rf "$work"
 }
 export -f run_row
-export root enabled
+export root enabled MUTANT_ONLY
 
 mkdir -p "$root"
 results=$(tail -n +2 "$table" | tr '\n' '\0' |

@@ -46,13 +46,14 @@ configures it over APB.
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the memory build,
 `make test` builds and runs every testbench listed in `dv/*/tests.txt`,
 and `make elab` reads the whole design into Yosys and fails on latches,
-combinational loops, undriven and multiply driven nets. Outside CI,
+combinational loops, undriven and multiply driven nets. `make mutants` runs
+the enabled rows of the mutant table in `dv/mutants`. Outside CI,
 `make model` runs the Murphi models, `make synth` synthesizes one block
 (`SYNTH_DESIGN`, default `cld_router`) with the OpenROAD flow on ASAP7 and
 times it at the slow corner, and `make measure` runs the long measurements.
@@ -88,6 +89,7 @@ Measured results:
 
 | Quantity | Target | Result | Measured by |
 | --- | --- | --- | --- |
+| Zero-load latency, default tables, all 4,648 routes | at most 3h+4 | no route above 3h+4, worst margin 0 | `make measure` (`mesh_default/zero_load`) |
 | Zero-load latency, small configuration, 324 routes | at most 3h+4 | exactly 3h+4 on every route | `make test` (`mesh/small_zero_load`) |
 | Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.299 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `mesh/small_saturation_escape`) |
 | Express latency, small configuration, 20,000 cycles | at most 3h+16 | worst case 7 cycles inside the bound | `make test` (`mesh/small_express`) |
@@ -95,7 +97,7 @@ Measured results:
 | Initiator read bandwidth with an ideal target | 90% of 9.6 GB/s | 100% | `make test` (`ni_init/bandwidth`) |
 | `cld_router` setup slack at 480 MHz, ASAP7 slow corner, synthesized netlist | no negative slack | +155 ps worst, 266,682 cells, 34,970 um2 | `make synth` |
 
-The default 8x8 measurements (every route of the default tables, saturation,
-express bound over 200,000 cycles, and the top-level interface bandwidth) are
-in `dv/mesh_default` and `dv/top` for `make measure` and have not completed
-yet.
+The other default 8x8 measurements (saturation, the express bound over
+200,000 cycles, and the top-level interface bandwidth) are in
+`dv/mesh_default` and `dv/top` for `make measure` and have not been run yet.
+The 8x8 mesh testbench takes about 16 minutes to build.

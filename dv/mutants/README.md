@@ -1,0 +1,19 @@
+# Mutant table
+
+`mutants.tsv` lists deliberate test bugs: one-line faults that are applied to
+a copy of the RTL, never to the product, to show that the named test catches
+them. `draw.py` drew the 30 lines once with `shuf` on a fixed seed across the
+unit sources, half of them in control logic, and picked each fault from its
+fixed list of operators. The table was committed before any run. A row leaves
+it only if it does not build or its line is gone, and later draws only add
+rows.
+
+`make mutants` runs every row whose file or folder is listed in
+`enabled.txt`. A row is killed when its test fails, including by the
+testbench's cycle watchdog or an assertion. A build error or a wall-clock
+time-out is not a kill. A survivor fails the run unless the table gives a
+waiver with its reason, and at most two rows are waived.
+
+Rows are enabled unit by unit once the unit's own tests pass and its rows are
+killed. `rtl/ni/cld_ni_init_net.sv` is not enabled because M09 survives every
+test of `dv/ni_init` (see the known-issues list in the documentation).
