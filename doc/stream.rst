@@ -1,34 +1,225 @@
 Stream build
 ============
 
-The stream build replaces each tile's AXI4 interface with an AXI4-Stream
-transmit port and receive port addressed by TDEST, for layer-to-layer
-activation forwarding. It uses the same routers, configuration block and
-register map. This build is not built yet. The rules below are part of its
-specification and its test plan, so that they hold when it is built.
+The stream build, ``cld_noc_stream``, replaces each tile's AXI4 interface
+with an AXI4-Stream transmit port and receive port, for layer-to-layer
+activation forwarding. Each access point gets a 256-bit stream pair on the
+network clock, so a region can stream weights to tiles and take activations
+from them. The build uses the same mesh, routing tables, configuration block,
+drain procedure and error logs as the memory build, which are specified in
+:doc:`interface` and :doc:`registers`.
+
+Top level
+---------
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CFG``
+     - ``CldDefaultCfg``
+     - Mesh size, regions, widths, flow contexts and receive slots
+   * - ``tile_axis_t``
+     - ``cld_tile_axis_t``
+     - Tile stream bundle, 128-bit data, both directions
+   * - ``ap_axis_t``
+     - ``cld_ap_axis_t``
+     - Access-point stream bundle, 256-bit data, both directions
+   * - ``ready_t``
+     - ``cld_axis_ready_t``
+     - TREADY
+   * - ``apb_req_t``, ``apb_rsp_t``
+     - ``cld_apb_req_t``, ``cld_apb_rsp_t``
+     - APB4 bundles
+   * - ``flit_t``, ``credit_t``
+     - ``cld_flit_t``, ``cld_credit_t``
+     - Link formats
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Clock
+     - Description
+   * - ``clk_noc``, ``rst_noc_n``
+     - in
+     -
+     - Network clock (480 MHz) and its active-low reset
+   * - ``clk_tile``
+     - in
+     -
+     - Tile clock (600 MHz), asynchronous to ``clk_noc``
+   * - ``rst_tile_n[t]``
+     - in
+     - async
+     - Reset of tile t's tile side, active low
+   * - ``tile_tx_i[t]``, ``tile_tx_ready_o[t]``
+     - in, out
+     - ``clk_tile``
+     - Transmit port of tile t (the tile is the master)
+   * - ``tile_rx_o[t]``, ``tile_rx_ready_i[t]``
+     - out, in
+     - ``clk_tile``
+     - Receive port of tile t (the tile is the slave)
+   * - ``ap_tx_i[a]``, ``ap_tx_ready_o[a]``
+     - in, out
+     - ``clk_noc``
+     - Transmit port of access point a, in global access-point order
+   * - ``ap_rx_o[a]``, ``ap_rx_ready_i[a]``
+     - out, in
+     - ``clk_noc``
+     - Receive port of access point a
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - ``clk_noc``
+     - APB4 slave
+   * - ``irq_o``
+     - out
+     - ``clk_noc``
+     - Interrupt, as in the memory build
+
+Tiles and access points are numbered as in the memory build.
+
+Endpoints and frames
+--------------------
+
+An endpoint is a (node, port) pair (``cld_pkg::cld_endpoint_t``, node in bits
+5:0 and port in bits 8:6). Tile t is the endpoint (node of tile t, 4), and an
+access point is the endpoint (its router's node, the direction from that
+router into the region). A frame is the sequence of transfers up to and
+including the one with TLAST.
+
+On a transmit port, TDEST names the destination endpoint and must be stable
+through a frame. TID and TUSER are ignored. TKEEP may have any pattern,
+including an all-zero beat. On a receive port, TID names the source endpoint,
+TDEST the receiving endpoint, and TUSER is set only on an error beat (see
+below). A receive port delivers one frame at a time. Once a frame has started,
+no beat of another frame comes before its TLAST.
+
+A frame is delivered with its bytes in order, with TKEEP as sent and with
+TLAST on its last beat. The data of a byte whose TKEEP bit is 0 is
+unspecified. Between ports of different widths, beats are converted as
+follows:
+
+- Two 128-bit beats of a frame form one 256-bit beat, the first in the low
+  half. A frame with an odd number of 128-bit beats ends with a 256-bit beat
+  whose high half has TKEEP all zero.
+- A 256-bit beat becomes two 128-bit beats, low half first. The high half is
+  dropped only when it is in the frame's last beat and its TKEEP is all zero.
+
+A frame is carried in packets of at most 128 bytes (eight 128-bit beats or
+four 256-bit beats). A packet ends early at TLAST. Frames of different flows
+are never mixed inside one packet.
 
 Flows and windows
 -----------------
 
-Each (source, destination) pair is a flow with a sequence number in every
-data packet. A window size must be a power of two, and a write of any other
-value is refused with PSLVERR. The sequence number is at least one bit wider
-than the largest window index, and a packet lands in receive slot base plus
-the low bits of its sequence number. Two packets in one window therefore never
-share a slot across the sequence wrap, and no divide is needed.
+Each (source, destination) pair is a flow. Every data packet carries the
+flow's sequence number, eight bits wide, which starts at zero. The network
+may reorder packets, and the receiving endpoint puts them back in sequence
+order before they leave its receive port.
+
+A sender may have at most the flow's window of packets unacknowledged. The
+receiver returns a credit for each packet it has passed to its receive port,
+in credit packets on the response class. A window size must be a power of two
+from 1 to 64, and a write of any other nonzero value is refused with PSLVERR.
+The sequence number is wider than the largest window index, and a packet lands
+in receive slot base plus the low bits of its sequence number, so two packets
+in one window never share a slot across the sequence wrap and no divide is
+needed. An in-window packet always has a slot, so the ejection port never
+blocks. The default window is 16 packets, which covers the credit round trip
+of a flow across the mesh at the full tile-port rate.
+
+Each endpoint has eight transmit flow contexts and eight receive flow
+contexts. The windows of one endpoint's receive contexts share its 64 receive
+slots and must not overlap. The block does not check this.
+
+Stream registers
+----------------
+
+Each endpoint has a block of registers in the node block of its router, at
+offset ``0x800 + 0x100 * port``, so a tile's block is at 0xC00 and an access
+point's block is at 0x800 plus 0x100 times its direction. The memory build's
+AP_TABLE does not exist in this build. Writes to the flow registers are
+refused with PSLVERR unless STATUS.DRAINED is 1, as for every node offset from
+0x800 up. Every register resets to 0 unless stated.
+
+.. list-table:: Stream endpoint registers
+   :header-rows: 1
+
+   * - Offset in block
+     - Name
+     - Access
+     - Contents
+   * - 0x00
+     - SCTRL
+     - RW
+     - [0] express enable for flows marked express
+   * - 0x04
+     - SBUCKET_RATE
+     - RW, reset 13
+     - [7:0] express tokens per cycle in 1/256 flit, as BUCKET_RATE
+   * - 0x08
+     - SBUCKET_DEPTH
+     - RW, reset 4
+     - [3:0] token bucket depth in flits, as BUCKET_DEPTH
+   * - 0x0C
+     - SSTATUS
+     - W1C
+     - [0] a frame was discarded for its TDEST, [1] a packet arrived from a
+       source with no enabled receive context or outside its window
+   * - 0x40 + 4 * f
+     - TX_FLOW[f]
+     - RW
+     - [8:0] destination endpoint, [15] express, [22:16] window size (0
+       disables the context), [31:24] next sequence number, read only and set
+       to 0 by every write
+   * - 0x80 + 8 * f
+     - RX_FLOW[f]
+     - RW
+     - [8:0] source endpoint, [15] enable, [23:16] expected sequence number,
+       loaded by a write and advancing as packets leave
+   * - 0x84 + 8 * f
+     - RX_WINDOW[f]
+     - RW
+     - [5:0] first slot (base), [22:16] window size. A size that is not a
+       power of two from 1 to 64, or a base plus size above 64, is refused
+
+Writing TX_FLOW sets the context's credits to its window size. A frame uses
+the lowest-numbered enabled transmit context whose destination equals its
+TDEST. Express packets of a flow marked express use the express channels and
+the endpoint's token bucket when SCTRL[0] is set.
 
 Destination check
 -----------------
 
-Before a frame is injected, the transmit port checks the whole TDEST endpoint
-against the configured tiles and access points and against the local router's
-valid bits. A frame whose TDEST names a node that exists but a port that is
-neither that node's local port nor one of its access points, or a destination
-that the table cannot reach, is consumed from the tile through TLAST and
-discarded. The first such destination is logged in the UNROUTE register. As a
-second line of defence, a router that meets a head whose destination port at
-the destination node is neither the local port nor a region-facing port sinks
-the packet and reports a route error, which the memory build already does.
+Before a frame is injected, the transmit port checks its TDEST. A frame is
+discarded, consumed from the port through TLAST without a packet leaving,
+when TDEST names a node outside the mesh or under a region, a port that is
+neither that node's local port nor one of its access points, a destination
+whose request-class entry in the local router's table is invalid, or a
+destination with no enabled transmit context. The first discarded
+destination is logged in UNROUTE, with the node of the discarding endpoint,
+and SSTATUS[0] is set. As a second line of defence, a router that meets a
+head whose destination port at the destination node is neither the local
+port nor a region-facing port sinks the packet and reports a route error.
+
+A data packet whose source matches no enabled receive context, or whose
+sequence number is outside the context's window, is discarded, sets
+SSTATUS[1] and returns no credit.
+
+Draining
+--------
+
+While DRAIN is set, no endpoint starts a new data packet or sends a credit
+packet, and packets already in the network still arrive and are delivered.
+An endpoint is idle once it has seen DRAIN and has no data packet that its
+receiver has not acknowledged and no credit it owes, so DRAINED means that
+nothing is still to come. Credits owed while DRAIN is set are sent after it
+clears.
 
 Resets of one domain
 --------------------
@@ -39,23 +230,39 @@ Resets of one domain
    * - Reset
      - Behaviour
    * - Tile reset alone
-     - Packets already received for the tile are discarded, and a credit is
-       returned to the sender for each, so no sender loses window space. The
-       transmit side drops its partly sent frame.
+     - The tile's ports accept and deliver nothing while it lasts. Packets
+       already received for the tile, and the rest of a frame the tile had
+       started to receive, are discarded, and a credit is returned to the
+       sender for each packet, so no sender loses window space. A frame the
+       tile was sending is ended at the receiver with an empty beat marked
+       with TUSER and TLAST. The first frame after the reset is delivered
+       whole.
    * - Network reset alone
-     - The transmit port keeps accepting the frame it was in and discards the
-       rest of it through TLAST, so its remaining beats never start a new
-       frame. The receive port ends a frame it had started with a beat marked
-       as an error (TUSER) and TLAST, so the old beats never join the next
-       frame.
+     - All flow contexts, sequence numbers and credits return to their reset
+       values. The transmit port keeps accepting the frame it was in and
+       discards the rest of it through TLAST, so its remaining beats never
+       start a new frame. The receive port ends a frame it had started with
+       an empty beat marked with TUSER and TLAST, so the old beats never join
+       the next frame.
+
+No port accepts a transfer while the logic behind it is in reset. A frame
+offered in the first cycle after a reset ends is accepted once the port
+reopens and is delivered whole after software has set up the flows and
+cleared DRAIN.
 
 Test plan
 ---------
 
 - A flow run through several sequence wraps with reordering forced, and the
   refusal of a window size that is not a power of two (finding R5).
+- Many flows into one receiver, window exhaustion and credit return, frames
+  from one byte to several packets long, and TKEEP holes at the end of a
+  frame.
 - A network reset with half a frame received and half a frame sent, and a
   tile reset with packets buffered for the tile, each followed by a frame in
   the first cycle after the reset ends (finding S4).
 - A TDEST with a valid node and a port that leads to another router, and a
   TDEST that no table reaches (finding S6).
+- A table rewrite drained while stream traffic is in flight.
+- One flow of back-to-back 128-byte frames between two tiles six hops apart
+  sustains at least 90% of the 9.6 GB/s tile port with the default window.

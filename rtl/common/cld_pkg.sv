@@ -52,6 +52,14 @@ package cld_pkg;
   localparam int unsigned RegWidth = 32;
   localparam int unsigned PatienceWidth = 8;
 
+  // Stream build sizes
+  localparam int unsigned StreamFlows = 8;
+  localparam int unsigned StreamSlots = 64;
+  localparam int unsigned StreamMaxWindow = 64;
+  localparam int unsigned StreamDefaultWindow = 16;
+  localparam int unsigned StreamSeqWidth = 8;
+  localparam int unsigned StreamWindowWidth = 7;
+
   // Build-time configuration
   typedef struct packed {
     int unsigned x0;
@@ -76,6 +84,8 @@ package cld_pkg;
     int unsigned targ_entries;
     int unsigned targ_express_entries;
     int unsigned tile_fifo_depth;
+    int unsigned stream_flows;
+    int unsigned stream_slots;
   } cld_cfg_t;
 
   localparam cld_region_t RegionNone = '{
@@ -121,7 +131,9 @@ package cld_pkg;
       rob_write_entries: 32,
       targ_entries: 32,
       targ_express_entries: 4,
-      tile_fifo_depth: 8
+      tile_fifo_depth: 8,
+      stream_flows: StreamFlows,
+      stream_slots: StreamSlots
   };
 
   // Small build for fast random runs: 4x4 with one 2x2 region in the middle
@@ -147,7 +159,9 @@ package cld_pkg;
       rob_write_entries: 32,
       targ_entries: 32,
       targ_express_entries: 4,
-      tile_fifo_depth: 8
+      tile_fifo_depth: 8,
+      stream_flows: StreamFlows,
+      stream_slots: StreamSlots
   };
 
   // Link formats
@@ -380,6 +394,56 @@ package cld_pkg;
     logic pslverr;
   } cld_apb_rsp_t;
 
+  // AXI4-Stream tile port, 128-bit data; one type for both directions.
+  // Transmit: tdest names the destination endpoint, tid and tuser are ignored.
+  // Receive: tid names the source endpoint, tdest the receiving endpoint and
+  // tuser marks an error beat.
+  typedef struct packed {
+    logic tvalid;
+    logic [TileDataWidth-1:0] tdata;
+    logic [TileDataWidth/8-1:0] tkeep;
+    logic tlast;
+    cld_endpoint_t tdest;
+    cld_endpoint_t tid;
+    logic tuser;
+  } cld_tile_axis_t;
+
+  // AXI4-Stream access-point port, 256-bit data, same field rules
+  typedef struct packed {
+    logic tvalid;
+    logic [RegionDataWidth-1:0] tdata;
+    logic [RegionDataWidth/8-1:0] tkeep;
+    logic tlast;
+    cld_endpoint_t tdest;
+    cld_endpoint_t tid;
+    logic tuser;
+  } cld_ap_axis_t;
+
+  typedef struct packed {logic tready;} cld_axis_ready_t;
+
+  // Stream word between an endpoint's tile side and its network side
+  typedef struct packed {
+    logic [WordBytes*8-1:0] data;
+    logic [WordBytes-1:0] keep;
+    logic last;
+    logic error;
+    cld_endpoint_t peer;
+  } cld_stream_word_t;
+
+  // Head flit of the stream build; the routing fields match cld_header_t
+  typedef struct packed {
+    logic [BlockBytes-1:0] keep;
+    logic [1:0] word_last;
+    logic frame_last;
+    logic abort;
+    logic [StreamWindowWidth-1:0] credits;
+    logic [StreamSeqWidth-1:0] seq;
+    logic express;
+    cld_pkt_type_e pkt_type;
+    cld_endpoint_t src;
+    cld_endpoint_t dst;
+  } cld_stream_header_t;
+
   // Configuration bus: broadcast request, one-cycle registered response per node
   typedef struct packed {
     logic valid;
@@ -407,6 +471,17 @@ package cld_pkg;
   localparam logic [CfgOffsetWidth-1:0] OffsetNiLatThreshold = 12'h414;
   localparam logic [CfgOffsetWidth-1:0] OffsetNiLatStatus = 12'h418;
   localparam logic [CfgOffsetWidth-1:0] OffsetApTable = 12'h800;
+
+  // Stream endpoint blocks (stream build): one 0x100 block per endpoint port
+  localparam logic [CfgOffsetWidth-1:0] OffsetStreamBase = 12'h800;
+  localparam int unsigned StreamBlockBytes = 'h100;
+  localparam logic [7:0] OffsetStreamCtrl = 8'h00;
+  localparam logic [7:0] OffsetStreamBucketRate = 8'h04;
+  localparam logic [7:0] OffsetStreamBucketDepth = 8'h08;
+  localparam logic [7:0] OffsetStreamStatus = 8'h0c;
+  localparam logic [7:0] OffsetStreamTxFlow = 8'h40;
+  localparam logic [7:0] OffsetStreamRxFlow = 8'h80;
+  localparam logic [7:0] OffsetStreamRxWindow = 8'h84;
 
   // Error reports to the configuration block
   typedef struct packed {
