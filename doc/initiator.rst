@@ -10,9 +10,10 @@ and contains the following units:
   chunks
 - the write collector (``cld_ni_net_write_collect``), which gathers the packed
   write words of a chunk in one of two chunk buffers
-- the issue stage in ``cld_ni_init_net``, which decodes addresses
-  (``cld_ni_net_decode``), holds chunks that must wait for an older one,
-  reserves reorder-buffer space and builds the request header
+- the issue stage in ``cld_ni_init_net``, which decodes the chunks of each
+  stream in its own copy of ``cld_ni_net_decode``, holds chunks that must
+  wait for an older one, reserves reorder-buffer space and builds the request
+  header
 - injection (``cld_ni_net_inject`` with the token bucket
   ``cld_ni_net_bucket``) and ejection (``cld_ni_net_eject``)
 - the reorder buffer (``cld_ni_rob``, with its read engine in
@@ -484,9 +485,12 @@ response still owed by a region does keep it low.
 Resets
 ------
 
-A network reset clears the whole network side, including the reorder buffer,
-and holds the network side of every crossing in reset. The tile side then
-ends the outstanding bursts itself, as its own chapter describes.
+A network reset clears every valid bit and all control state of the network
+side, including the reorder buffer, and holds the network side of every
+crossing in reset. The tile side then ends the outstanding bursts itself, as
+its own chapter describes. Registers that hold only addresses, IDs, headers or
+data are not reset. Each of them is written before the valid bit that guards
+it is set.
 
 A tile reset alone is seen through the crossings, whose network sides report
 that the tile side has gone. The interface then:

@@ -26,7 +26,8 @@ of its own only after a network reset.
 
 The module is split into ``cld_ni_tile_wpack`` (write packer and burst
 queue), ``cld_ni_tile_unpack`` (read unpacker) and ``cld_ni_tile_record``
-(outstanding bursts and the SLVERR endings).
+(outstanding bursts and the SLVERR endings). The record counts read and write
+bursts in two copies of ``cld_ni_tile_count``.
 
 Ports and parameters
 --------------------
@@ -267,8 +268,10 @@ Resets
 Tile reset
 ~~~~~~~~~~
 
-The tile reset clears every register of the tile side. While it lasts, the
-tile port accepts nothing and presents no response. The crossing FIFOs carry
+The tile reset clears every valid bit and all control state of the tile
+side. Registers that hold only addresses, IDs or data keep their contents,
+because none of them is read before its valid bit is set. While the reset
+lasts, the tile port accepts nothing and presents no response. The crossing FIFOs carry
 the reset to the network side, which retires the tile's bursts, and
 ``net_active_i`` stays low until that is done. The ports open three tile
 cycles after ``net_active_i`` rises, and an address that the master has held
@@ -355,7 +358,10 @@ cycle after it enters the R register, which keeps the slot lookups off the R
 path, and an SLVERR ending counts its own beats. No search is needed.
 A free slot is found by a priority encoder over 64 flops. Write bursts need
 only a count per ID of bursts whose last W beat has been accepted, because
-all B responses of one ID are alike. The packer derives every chunk and word
+all B responses of one ID are alike. The same counter module
+(``cld_ni_tile_count``) serves both directions. It keeps the total that
+limits new bursts, a count per ID and the lowest ID with a burst counted, and
+it is sized by the burst limit and the width of the count per ID. The packer derives every chunk and word
 decision from the low eight address bits and increments the upper bits
 separately, to keep the beat loop short at 600 MHz.
 

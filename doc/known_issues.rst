@@ -26,13 +26,6 @@ Failing tests
   reset behaviour itself is covered by ``ni_init/net_reset_write`` and
   ``ni_init/net_reset_read``.
 
-Mutant M09 (``!=`` to ``==`` at the write-entry page check of
-``cld_ni_init_net``) survives every test in ``dv/ni_init``. It makes the
-interface forget the earlier blocks of a write burst, so a later same-ID write
-to the first block of a burst that is still unanswered is not held. A directed
-test of that case is needed, and until it exists the mutants of that file are
-not run in CI.
-
 Targets not yet measured
 ------------------------
 

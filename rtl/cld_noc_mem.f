@@ -21,6 +21,7 @@ rtl/ni/cld_ni_rob.sv
 rtl/ni/cld_ni_init_net.sv
 rtl/ni/cld_ni_tile_wpack.sv
 rtl/ni/cld_ni_tile_unpack.sv
+rtl/ni/cld_ni_tile_count.sv
 rtl/ni/cld_ni_tile_record.sv
 rtl/ni/cld_ni_init_tile.sv
 rtl/ni/cld_ni_axi_init.sv

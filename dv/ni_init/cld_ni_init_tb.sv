@@ -1473,6 +1473,98 @@ module cld_ni_init_tb;
     $display("[%0t] same-ID overlapping reads done", $time);
   endtask
 
+  // Let the held response of one chunk go back to the interface
+  function automatic void answer_chunk(chunk_c c);
+    foreach (pending[i]) begin
+      if (pending[i].chunk == c) begin
+        vc_queue[pending[i].vc].push_back(pending[i]);
+        pending.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("no held response for the chunk at 0x%08x", c.block));
+  endfunction
+
+  task automatic wait_issued(chunk_c c, int limit);
+    int count;
+    count = 0;
+    while (!c.issued && count < limit) begin
+      @(posedge clk_noc);
+      count++;
+    end
+    if (!c.issued)
+      fail($sformatf("chunk at 0x%08x not injected within %0d cycles", c.block, limit));
+  endtask
+
+  // Check that a chunk stays held once its burst has all its data in
+  task automatic check_held(burst_c b, chunk_c c, string reason);
+    int count;
+    count = 0;
+    while (b.w_sent < b.len && count < 5000) begin
+      @(posedge clk_tile);
+      count++;
+    end
+    for (int i = 0; i < 400 && !c.issued; i++) @(posedge clk_noc);
+    if (c.issued) begin
+      fail($sformatf("write chunk at 0x%08x of ID %0d injected while %s", c.block, b.id, reason));
+    end
+  endtask
+
+  task automatic test_write_burst_hold();
+    burst_c first;
+    burst_c later;
+    burst_c wrap;
+    addr_t  base;
+    base = CFG.regions[0].addr_base + 32'h5400;
+    hold_responses = 1'b1;
+
+    // Two-block write, then a same-ID write to its first block
+    first = new_burst(1'b1, 4'd6, base, 16, 4, BurstIncr);
+    fill_write_data(first, 1'b0);
+    issue(first, 1'b0);
+    wait_issued(first.chunks[0], 5000);
+    wait_issued(first.chunks[1], 5000);
+    later = new_burst(1'b1, 4'd6, base + 32'h20, 2, 4, BurstIncr);
+    fill_write_data(later, 1'b0);
+    issue(later, 1'b0);
+    check_held(later, later.chunks[0], "both blocks of the older burst are unanswered");
+    $display("[%0t] same-ID write held behind a two-block burst", $time);
+
+    // Answer the second block only, which leaves the first block owed
+    answer_chunk(first.chunks[1]);
+    check_held(later, later.chunks[0], "the older burst still owes its first block");
+    $display("[%0t] same-ID write still held with the first block owed", $time);
+    answer_chunk(first.chunks[0]);
+    wait_issued(later.chunks[0], 2000);
+    hold_responses = 1'b0;
+    wait_all_done(20000);
+    $display("[%0t] same-ID write issued once the older burst was answered", $time);
+
+    // WRAP write whose last chunk returns to its first block
+    hold_responses = 1'b1;
+    wrap = new_burst(1'b1, 4'd6, base + 32'h2c0, 16, 4, BurstWrap);
+    fill_write_data(wrap, 1'b0);
+    issue(wrap, 1'b0);
+    if (wrap.chunks.size() != 3 || wrap.chunks[0].block != wrap.chunks[2].block) begin
+      fail($sformatf(
+           "WRAP burst split into %0d chunks, want 3 with the last in the first block",
+           wrap.chunks.size()
+           ));
+    end else begin
+      wait_issued(wrap.chunks[0], 5000);
+      wait_issued(wrap.chunks[1], 5000);
+      check_held(wrap, wrap.chunks[2], "the first chunk of its own burst is unanswered");
+      answer_chunk(wrap.chunks[0]);
+      check_held(wrap, wrap.chunks[2], "its own burst still owes an answer");
+      $display("[%0t] last WRAP chunk held while its burst owes an answer", $time);
+      answer_chunk(wrap.chunks[1]);
+      wait_issued(wrap.chunks[2], 2000);
+    end
+    hold_responses = 1'b0;
+    wait_all_done(20000);
+    $display("[%0t] last WRAP chunk issued once its burst was answered", $time);
+  endtask
+
   task automatic test_tile_reset();
     burst_c b;
     for (int round = 0; round < 3; round++) begin
@@ -1853,6 +1945,9 @@ module cld_ni_init_tb;
       "ordering": begin
         target_reverse = 1'b1;
         test_ordering();
+      end
+      "write_burst_hold": begin
+        test_write_burst_hold();
       end
       "tile_reset": begin
         test_tile_reset();

@@ -64,14 +64,6 @@ module cld_ni_init_net
   typedef logic [AddrWidth-1:PageLow] page_t;
   typedef logic [$clog2(BlocksPerPage)-1:0] page_block_t;
 
-  typedef struct packed {
-    logic hit;
-    logic routable;
-    cld_endpoint_t dst;
-    logic express;
-    logic hazard;
-  } decoded_t;
-
   // Port state
   logic open_q;
   logic flush_q;
@@ -95,16 +87,16 @@ module cld_ni_init_net
   cld_wr_chunk_t wr_chunk;
   logic wr_chunk_valid;
   logic [AddrWidth-1:0] wr_addr;
-  logic rd_hit;
+
+  // Decode
+  logic rd_hazard;
+  logic wr_hazard;
+  logic rd_issuable;
+  logic wr_issuable;
+  logic rd_unroutable;
+  logic wr_unroutable;
   cld_endpoint_t rd_dst;
-  logic wr_hit;
   cld_endpoint_t wr_dst;
-  decoded_t rd_dec;
-  decoded_t wr_dec;
-  decoded_t rd_dec_q;
-  decoded_t wr_dec_q;
-  logic rd_fresh_q;
-  logic wr_fresh_q;
 
   // Ordering state
   logic [Slots-1:0][TileIdWidth-1:0] slot_id_q;
@@ -242,118 +234,92 @@ module cld_ni_init_net
       .data_o       (write_data)
   );
 
-  // Decode addresses
-  assign wr_addr = {wr_chunk.block, BlockOffsetWidth'(0)};
-
-  cld_ni_net_decode #(
-      .CFG(CFG)
-  ) u_rd_decode (
-      .addr_i    (rd_chunk.addr),
-      .ap_table_i(ap_table),
-      .hit_o     (rd_hit),
-      .dst_o     (rd_dst)
-  );
-
-  cld_ni_net_decode #(
-      .CFG(CFG)
-  ) u_wr_decode (
-      .addr_i    (wr_addr),
-      .ap_table_i(ap_table),
-      .hit_o     (wr_hit),
-      .dst_o     (wr_dst)
-  );
-
   // Find ordering hazards
   // A read waits for an older same-ID read that overlaps its bytes. A write waits for an
   // older same-ID write burst still owing an answer for the same block.
+  assign wr_addr = {wr_chunk.block, BlockOffsetWidth'(0)};
   assign wr_page = wr_addr[AddrWidth-1:PageLow];
   assign wr_page_block = wr_addr[PageLow-1:BlockOffsetWidth];
 
   always_comb begin
-    rd_dec = '0;
-    rd_dec.hit = rd_hit;
-    rd_dec.routable = dest_valid_i[rd_dst.node];
-    rd_dec.dst = rd_dst;
-    rd_dec.express = express_enable && (rd_chunk.qos >= qos_threshold);
+    rd_hazard = 1'b0;
     for (int s = 0; s < Slots; s++) begin
       if (rd_waiting[s] && slot_id_q[s] == rd_chunk.id &&
           slot_block_q[s] == rd_chunk.addr[AddrWidth-1:BlockOffsetWidth] &&
           slot_low_q[s] <= rd_chunk.last_byte &&
           rd_chunk.addr[BlockOffsetWidth-1:0] <= slot_high_q[s]) begin
-        rd_dec.hazard = 1'b1;
+        rd_hazard = 1'b1;
       end
     end
   end
 
   always_comb begin
-    wr_dec = '0;
-    wr_dec.hit = wr_hit;
-    wr_dec.routable = dest_valid_i[wr_dst.node];
-    wr_dec.dst = wr_dst;
-    wr_dec.express = express_enable && (wr_chunk.qos >= qos_threshold);
+    wr_hazard = 1'b0;
     for (int e = 0; e < Entries; e++) begin
       if (wr_pending[e] && entry_id_q[e] == wr_chunk.id && entry_page_q[e] == wr_page &&
           entry_blocks_q[e][wr_page_block]) begin
-        wr_dec.hazard = 1'b1;
+        wr_hazard = 1'b1;
       end
     end
     // A burst that runs into the next page restarts its block record, once it is answered.
     if (!wr_chunk.first && wr_pending[open_entry_q] && entry_page_q[open_entry_q] != wr_page) begin
-      wr_dec.hazard = 1'b1;
+      wr_hazard = 1'b1;
     end
   end
 
-  // Decode one cycle ahead of issue
-  // The decode is redone every cycle while a chunk waits, so it sees table and hazard
-  // changes at most one cycle late, and a new chunk gets one cycle of decode first.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_dec_q   <= '0;
-      wr_dec_q   <= '0;
-      rd_fresh_q <= 1'b0;
-      wr_fresh_q <= 1'b0;
-    end else begin
-      rd_dec_q   <= rd_dec;
-      wr_dec_q   <= wr_dec;
-      rd_fresh_q <= rd_chunk_valid && !rd_issue && !flush_q;
-      wr_fresh_q <= wr_chunk_valid && !wr_issue && !flush_q;
-    end
-  end
+  // Decode each stream
+  cld_ni_net_decode #(
+      .CFG(CFG)
+  ) u_rd_decode (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (rd_chunk_valid),
+      .issue_i         (rd_issue),
+      .clear_i         (flush_q),
+      .addr_i          (rd_chunk.addr),
+      .qos_i           (rd_chunk.qos),
+      .forbidden_i     (rd_chunk.forbidden),
+      .hazard_i        (rd_hazard),
+      .ap_table_i      (ap_table),
+      .dest_valid_i    (dest_valid_i),
+      .express_enable_i(express_enable),
+      .qos_threshold_i (qos_threshold),
+      .issuable_o      (rd_issuable),
+      .local_o         (rd_local),
+      .resp_o          (rd_resp),
+      .unroutable_o    (rd_unroutable),
+      .dst_o           (rd_dst),
+      .express_o       (rd_lane)
+  );
 
-  // Classify the chunks
-  always_comb begin
-    rd_local = 1'b1;
-    rd_resp  = RespOkay;
-    if (rd_chunk.forbidden) begin
-      rd_resp = RespSlvErr;
-    end else if (!rd_dec_q.hit || !rd_dec_q.routable) begin
-      rd_resp = RespDecErr;
-    end else begin
-      rd_local = 1'b0;
-    end
-  end
-
-  always_comb begin
-    wr_local = 1'b1;
-    wr_resp  = RespOkay;
-    if (wr_chunk.forbidden) begin
-      wr_resp = RespSlvErr;
-    end else if (!wr_dec_q.hit || !wr_dec_q.routable) begin
-      wr_resp = RespDecErr;
-    end else begin
-      wr_local = 1'b0;
-    end
-  end
-
-  assign rd_lane = rd_dec_q.express;
-  assign wr_lane = wr_dec_q.express;
+  cld_ni_net_decode #(
+      .CFG(CFG)
+  ) u_wr_decode (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (wr_chunk_valid),
+      .issue_i         (wr_issue),
+      .clear_i         (flush_q),
+      .addr_i          (wr_addr),
+      .qos_i           (wr_chunk.qos),
+      .forbidden_i     (wr_chunk.forbidden),
+      .hazard_i        (wr_hazard),
+      .ap_table_i      (ap_table),
+      .dest_valid_i    (dest_valid_i),
+      .express_enable_i(express_enable),
+      .qos_threshold_i (qos_threshold),
+      .issuable_o      (wr_issuable),
+      .local_o         (wr_local),
+      .resp_o          (wr_resp),
+      .unroutable_o    (wr_unroutable),
+      .dst_o           (wr_dst),
+      .express_o       (wr_lane)
+  );
 
   // Issue one chunk per cycle
   assign issue_allowed = open_q && !flush_q && !drain_q;
-  assign rd_can = issue_allowed && rd_chunk_valid && rd_fresh_q && !rd_dec_q.hazard &&
-      rd_rsv_ready && (rd_local || desc_ready[rd_lane]);
-  assign wr_can = issue_allowed && wr_chunk_valid && wr_fresh_q && !wr_dec_q.hazard &&
-      wr_rsv_ready && (wr_local || desc_ready[wr_lane]);
+  assign rd_can = issue_allowed && rd_issuable && rd_rsv_ready && (rd_local || desc_ready[rd_lane]);
+  assign wr_can = issue_allowed && wr_issuable && wr_rsv_ready && (wr_local || desc_ready[wr_lane]);
   assign rd_issue = rd_can && (!wr_can || !prefer_write_q);
   assign wr_issue = wr_can && (!rd_can || prefer_write_q);
 
@@ -374,11 +340,11 @@ module cld_ni_init_net
     rd_header.qos = rd_chunk.qos;
     rd_header.cache = rd_chunk.cache;
     rd_header.prot = rd_chunk.prot;
-    rd_header.express = rd_dec_q.express;
+    rd_header.express = rd_lane;
     rd_header.tag = TagWidth'(rd_rsv_slot);
     rd_header.pkt_type = PktReadReq;
     rd_header.src = '{port: PortLocal, node: node_id_i};
-    rd_header.dst = rd_dec_q.dst;
+    rd_header.dst = rd_dst;
   end
 
   always_comb begin
@@ -390,11 +356,11 @@ module cld_ni_init_net
     wr_header.qos = wr_chunk.qos;
     wr_header.cache = wr_chunk.cache;
     wr_header.prot = wr_chunk.prot;
-    wr_header.express = wr_dec_q.express;
+    wr_header.express = wr_lane;
     wr_header.tag = {1'b1, (TagWidth - 1)'(wr_rsv_entry)};
     wr_header.pkt_type = PktWriteReq;
     wr_header.src = '{port: PortLocal, node: node_id_i};
-    wr_header.dst = wr_dec_q.dst;
+    wr_header.dst = wr_dst;
   end
 
   always_comb begin
@@ -412,33 +378,30 @@ module cld_ni_init_net
   end
 
   // Record what later chunks must wait for
+  // The records are read only under their waiting or pending bit, so they are not reset.
+  always_ff @(posedge clk_i) begin
+    if (rd_issue) begin
+      slot_id_q[rd_rsv_slot] <= rd_chunk.id;
+      slot_block_q[rd_rsv_slot] <= rd_chunk.addr[AddrWidth-1:BlockOffsetWidth];
+      slot_low_q[rd_rsv_slot] <= rd_chunk.addr[BlockOffsetWidth-1:0];
+      slot_high_q[rd_rsv_slot] <= rd_chunk.last_byte;
+    end
+    if (wr_issue) begin
+      if (wr_chunk.first || entry_page_q[wr_rsv_entry] != wr_page) begin
+        entry_id_q[wr_rsv_entry] <= wr_chunk.id;
+        entry_page_q[wr_rsv_entry] <= wr_page;
+        entry_blocks_q[wr_rsv_entry] <= BlocksPerPage'(1) << wr_page_block;
+      end else begin
+        entry_blocks_q[wr_rsv_entry][wr_page_block] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_id_q <= '0;
-      slot_block_q <= '0;
-      slot_low_q <= '0;
-      slot_high_q <= '0;
-      entry_id_q <= '0;
-      entry_page_q <= '0;
-      entry_blocks_q <= '0;
       open_entry_q <= '0;
-    end else begin
-      if (rd_issue) begin
-        slot_id_q[rd_rsv_slot] <= rd_chunk.id;
-        slot_block_q[rd_rsv_slot] <= rd_chunk.addr[AddrWidth-1:BlockOffsetWidth];
-        slot_low_q[rd_rsv_slot] <= rd_chunk.addr[BlockOffsetWidth-1:0];
-        slot_high_q[rd_rsv_slot] <= rd_chunk.last_byte;
-      end
-      if (wr_issue) begin
-        open_entry_q <= wr_rsv_entry;
-        if (wr_chunk.first || entry_page_q[wr_rsv_entry] != wr_page) begin
-          entry_id_q[wr_rsv_entry] <= wr_chunk.id;
-          entry_page_q[wr_rsv_entry] <= wr_page;
-          entry_blocks_q[wr_rsv_entry] <= BlocksPerPage'(1) << wr_page_block;
-        end else begin
-          entry_blocks_q[wr_rsv_entry][wr_page_block] <= 1'b1;
-        end
-      end
+    end else if (wr_issue) begin
+      open_entry_q <= wr_rsv_entry;
     end
   end
 
@@ -448,10 +411,10 @@ module cld_ni_init_net
       unroute_q <= '0;
     end else begin
       unroute_q <= '0;
-      if (rd_issue && rd_dec_q.hit && !rd_dec_q.routable && !rd_chunk.forbidden) begin
-        unroute_q <= '{valid: 1'b1, node: node_id_i, dst: rd_dec_q.dst};
-      end else if (wr_issue && wr_dec_q.hit && !wr_dec_q.routable && !wr_chunk.forbidden) begin
-        unroute_q <= '{valid: 1'b1, node: node_id_i, dst: wr_dec_q.dst};
+      if (rd_issue && rd_unroutable) begin
+        unroute_q <= '{valid: 1'b1, node: node_id_i, dst: rd_dst};
+      end else if (wr_issue && wr_unroutable) begin
+        unroute_q <= '{valid: 1'b1, node: node_id_i, dst: wr_dst};
       end
     end
   end

@@ -17,6 +17,7 @@ module cld_ni_net_eject
     output flit_t rsp_flit_o
 );
 
+  logic    valid_q;
   flit_t   flit_q;
   credit_t credit_q;
   logic    response;
@@ -26,10 +27,10 @@ module cld_ni_net_eject
   // buffers of each VC and the credit goes back as soon as the flit is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flit_q   <= '0;
+      valid_q  <= 1'b0;
       credit_q <= '0;
     end else begin
-      flit_q   <= flit_i;
+      valid_q  <= flit_i.valid;
       credit_q <= '0;
       if (flit_i.valid) begin
         credit_q.valid <= 1'b1;
@@ -38,23 +39,26 @@ module cld_ni_net_eject
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    flit_q <= flit_i;
+  end
+
   // Sink request-class flits
   assign response = flit_q.vc >= VcRspEscape;
 
   always_comb begin
     rsp_flit_o = flit_q;
-    rsp_flit_o.valid = flit_q.valid && response;
+    rsp_flit_o.valid = valid_q && response;
   end
 
   assign credit_o = credit_q;
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_q.valid |-> response)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> response)
   else $error("cld_ni_net_eject: request-class flit reached an initiator");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flit_q.valid |-> flit_q.vc <= VcRspExpress)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> flit_q.vc <= VcRspExpress)
   else $error("cld_ni_net_eject: flit on a VC that does not exist");
 `endif
 

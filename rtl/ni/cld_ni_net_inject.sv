@@ -51,7 +51,11 @@ module cld_ni_net_inject
   logic [Lanes-1:0] lane_tail;
   logic [Lanes-1:0][FlitWidth-1:0] lane_payload;
   logic bucket_ready;
-  flit_t flit_q;
+  logic flit_valid_q;
+  cld_vc_t flit_vc_q;
+  logic flit_head_q;
+  logic flit_tail_q;
+  logic [FlitWidth-1:0] flit_payload_q;
 
   assign lane_vc[0] = VcReqAdaptive;
   assign lane_vc[LaneExpress] = VcReqExpress;
@@ -149,22 +153,43 @@ module cld_ni_net_inject
   // Drive the link
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flit_q <= '0;
+      flit_valid_q <= 1'b0;
+      flit_vc_q <= '0;
+      flit_head_q <= 1'b0;
+      flit_tail_q <= 1'b0;
     end else begin
-      flit_q <= '0;
+      flit_valid_q <= 1'b0;
+      flit_vc_q <= '0;
+      flit_head_q <= 1'b0;
+      flit_tail_q <= 1'b0;
       for (int l = 0; l < Lanes; l++) begin
         if (send[l]) begin
-          flit_q.valid <= 1'b1;
-          flit_q.vc <= lane_vc[l];
-          flit_q.head <= !in_data_q[l];
-          flit_q.tail <= lane_tail[l];
-          flit_q.payload <= lane_payload[l];
+          flit_valid_q <= 1'b1;
+          flit_vc_q <= lane_vc[l];
+          flit_head_q <= !in_data_q[l];
+          flit_tail_q <= lane_tail[l];
         end
       end
     end
   end
 
-  assign flit_o = flit_q;
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (send[l]) begin
+        flit_payload_q <= lane_payload[l];
+      end
+    end
+  end
+
+  always_comb begin
+    flit_o = '0;
+    flit_o.valid = flit_valid_q;
+    flit_o.vc = flit_vc_q;
+    flit_o.head = flit_head_q;
+    flit_o.tail = flit_tail_q;
+    flit_o.payload = flit_payload_q;
+  end
+
 
   // Free a write buffer after its last data flit
   always_comb begin
@@ -176,7 +201,7 @@ module cld_ni_net_inject
     end
   end
 
-  assign idle_o = !flit_q.valid && (lane_valid == '0);
+  assign idle_o = !flit_valid_q && (lane_valid == '0);
 
 `ifndef SYNTHESIS
   // Assertions

@@ -148,21 +148,12 @@ module cld_ni_net_read_split
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-      addr_q <= '0;
       left_q <= '0;
-      size_q <= '0;
       fixed_q <= 1'b0;
       wrap_q <= 1'b0;
-      wrap_mask_q <= '0;
       first_q <= 1'b0;
       forbidden_q <= 1'b0;
-      id_q <= '0;
-      qos_q <= '0;
-      cache_q <= '0;
-      prot_q <= '0;
       measured_q <= 1'b0;
-      aligned_q <= '0;
-      span_q <= '0;
       last_q <= 1'b0;
       wrap_now_q <= 1'b0;
     end else if (clear_i) begin
@@ -170,31 +161,39 @@ module cld_ni_net_read_split
       measured_q <= 1'b0;
     end else if (ar_fire) begin
       busy_q <= 1'b1;
-      addr_q <= ar_i.addr;
       left_q <= burst_bytes;
-      size_q <= size_accepted;
       fixed_q <= !forbidden && ar_i.burst == BurstFixed;
       wrap_q <= !forbidden && ar_i.burst == BurstWrap;
-      wrap_mask_q <= WrapWidth'(burst_bytes - 1'b1);
       first_q <= 1'b1;
       forbidden_q <= forbidden;
-      id_q <= ar_i.id;
-      qos_q <= ar_i.qos;
-      cache_q <= ar_i.cache;
-      prot_q <= ar_i.prot;
       measured_q <= 1'b0;
     end else if (advance) begin
       busy_q <= !last_q;
-      addr_q <= next_addr;
       left_q <= left_q - BurstBytesWidth'(span_q);
       first_q <= 1'b0;
       measured_q <= 1'b0;
     end else if (busy_q && !measured_q) begin
       measured_q <= 1'b1;
-      aligned_q <= aligned;
-      span_q <= span;
       last_q <= (left_q == BurstBytesWidth'(span));
       wrap_now_q <= wrap_q && ((WrapWidth + 1)'(span) == to_wrap);
+    end
+  end
+
+  // Hold the address and attributes
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      addr_q <= ar_i.addr;
+      size_q <= size_accepted;
+      wrap_mask_q <= WrapWidth'(burst_bytes - 1'b1);
+      id_q <= ar_i.id;
+      qos_q <= ar_i.qos;
+      cache_q <= ar_i.cache;
+      prot_q <= ar_i.prot;
+    end else if (advance) begin
+      addr_q <= next_addr;
+    end else if (busy_q && !measured_q) begin
+      aligned_q <= aligned;
+      span_q <= span;
     end
   end
 
@@ -202,14 +201,18 @@ module cld_ni_net_read_split
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chunk_valid_q <= 1'b0;
-      chunk_q <= '0;
     end else if (clear_i) begin
       chunk_valid_q <= 1'b0;
     end else if (advance) begin
       chunk_valid_q <= 1'b1;
-      chunk_q <= chunk;
     end else if (chunk_ready_i) begin
       chunk_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      chunk_q <= chunk;
     end
   end
 

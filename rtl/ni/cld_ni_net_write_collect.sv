@@ -158,14 +158,8 @@ module cld_ni_net_write_collect
   end
 
   // Place the word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strb_q <= '0;
-      block_q <= '0;
-      word_first_q <= '0;
-      word_last_q <= '0;
-      burst_last_q <= '0;
-    end else if (w_fire) begin
+  always_ff @(posedge clk_i) begin
+    if (w_fire) begin
       if (state_q[fill_ptr_q] == BufferFree) begin
         strb_q[fill_ptr_q] <= BlockBytes'(w_i.strb) << (w_word * WordBytes);
         word_first_q[fill_ptr_q] <= w_word;
@@ -175,11 +169,6 @@ module cld_ni_net_write_collect
       block_q[fill_ptr_q] <= w_i.word_addr[AddrWidth-1:BlockOffsetWidth];
       word_last_q[fill_ptr_q] <= w_word;
       burst_last_q[fill_ptr_q] <= w_i.burst_last;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_fire) begin
       data_q[fill_ptr_q][w_word] <= w_i.data;
     end
   end

@@ -54,13 +54,11 @@ module cld_ni_tile_record
 
   // Read burst lists
   logic         [ReadBursts-1:0] free_q;
-  slot_t                         slot_next_q       [ReadBursts];
-  logic         [           7:0] slot_next_len_q   [ReadBursts];
-  slot_t                         head_q            [    NumIds];
-  slot_t                         tail_q            [    NumIds];
-  read_count_t                   bursts_q          [    NumIds];
-  logic         [           7:0] remaining_q       [    NumIds];
-  read_count_t                   read_total_q;
+  slot_t                         slot_next_q         [ReadBursts];
+  logic         [           7:0] slot_next_len_q     [ReadBursts];
+  slot_t                         head_q              [    NumIds];
+  slot_t                         tail_q              [    NumIds];
+  logic         [           7:0] remaining_q         [    NumIds];
   slot_t                         alloc_slot;
   logic                          update_q;
   id_t                           update_id_q;
@@ -77,14 +75,18 @@ module cld_ni_tile_record
   id_t                           r_sel_id_q;
   logic         [           7:0] r_sel_remaining_q;
   id_t                           r_sel_next_id;
-  logic         [    NumIds-1:0] read_waiting;
-  id_t                           read_first_id;
+  logic                          r_sel_start;
 
-  // Write counts
-  write_count_t                  wdone_q           [    NumIds];
-  write_count_t                  write_total_q;
-  logic         [    NumIds-1:0] write_waiting;
-  id_t                           write_first_id;
+  // Counts
+  read_count_t  [    NumIds-1:0] bursts;
+  read_count_t                   read_total;
+  logic                          read_waiting;
+  id_t                           read_first_id;
+  logic                          read_empty;
+  logic                          write_waiting;
+  logic                          write_empty;
+  write_count_t [    NumIds-1:0] unused_write_counts;
+  write_count_t                  unused_write_total;
 
   // Find a free slot
   always_comb begin
@@ -102,14 +104,15 @@ module cld_ni_tile_record
   // of the burst linked after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      update_q      <= 1'b0;
-      update_id_q   <= '0;
-      update_last_q <= 1'b0;
+      update_q <= 1'b0;
     end else begin
-      update_q      <= r_push_i;
-      update_id_q   <= r_id_i;
-      update_last_q <= r_last_i;
+      update_q <= r_push_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    update_id_q   <= r_id_i;
+    update_last_q <= r_last_i;
   end
 
   assign update_head = head_q[update_id_q];
@@ -117,8 +120,8 @@ module cld_ni_tile_record
   assign r_done = update_q && update_count_last;
 
   // A push and a pop on a one-burst list in the same cycle leave only the new slot.
-  assign push_onto_empty = bursts_q[ar_id_i] == '0
-      || (r_done && update_id_q == ar_id_i && bursts_q[ar_id_i] == read_count_t'(1));
+  assign push_onto_empty = bursts[ar_id_i] == '0
+      || (r_done && update_id_q == ar_id_i && bursts[ar_id_i] == read_count_t'(1));
 
   // Link and unlink read bursts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,7 +156,7 @@ module cld_ni_tile_record
   // Link behind the old tail even when that burst leaves in the same cycle. The write then lands
   // in a slot being freed, which keeps the slot write enables off the RLAST path.
   always_ff @(posedge clk_i) begin
-    if (ar_push_i && bursts_q[ar_id_i] != '0) begin
+    if (ar_push_i && bursts[ar_id_i] != '0) begin
       slot_next_q[tail_q[ar_id_i]]     <= alloc_slot;
       slot_next_len_q[tail_q[ar_id_i]] <= ar_len_i;
     end
@@ -161,57 +164,59 @@ module cld_ni_tile_record
 
   // Count read bursts
   // The total runs until RLAST leaves the tile port, so bursts in the R register still count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_total_q <= '0;
-      for (int id = 0; id < NumIds; id++) begin
-        bursts_q[id] <= '0;
-      end
-    end else begin
-      read_total_q <= read_total_q + read_count_t'(ar_push_i) - read_count_t'(r_done_i);
-      for (int id = 0; id < NumIds; id++) begin
-        bursts_q[id] <= bursts_q[id] + read_count_t'(ar_push_i && ar_id_i == id_t'(id))
-            - read_count_t'(r_done && update_id_q == id_t'(id));
-      end
-    end
-  end
+  cld_ni_tile_count #(
+      .BURSTS        (ReadBursts),
+      .ID_COUNT_WIDTH(ReadCountWidth)
+  ) u_read_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (ar_push_i),
+      .close_i    (r_done_i),
+      .add_i      (ar_push_i),
+      .add_id_i   (ar_id_i),
+      .remove_i   (r_done),
+      .remove_id_i(update_id_q),
+      .counts_o   (bursts),
+      .waiting_o  (read_waiting),
+      .first_id_o (read_first_id),
+      .total_o    (read_total),
+      .room_o     (read_room_o),
+      .empty_o    (read_empty)
+  );
 
   // Choose the next read to end
   // A burst cut off mid-way on the R port is finished first, so bursts never interleave. The
   // choice waits for the lists to settle, then the ending counts its own beats.
-  always_comb begin
-    read_first_id = '0;
-    for (int id = NumIds - 1; id >= 0; id--) begin
-      read_waiting[id] = bursts_q[id] != '0;
-      if (read_waiting[id]) begin
-        read_first_id = id_t'(id);
-      end
-    end
-    r_sel_next_id = open_q ? open_id_q : read_first_id;
-  end
+  assign r_sel_next_id = open_q ? open_id_q : read_first_id;
+  assign r_sel_start   = !r_sel_valid_q && closed_i && r_idle_i && !update_q && read_waiting;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q            <= 1'b0;
-      open_id_q         <= '0;
       r_sel_valid_q     <= 1'b0;
-      r_sel_id_q        <= '0;
       r_sel_remaining_q <= '0;
     end else begin
       if (r_push_i) begin
-        open_q    <= !r_last_i;
-        open_id_q <= r_id_i;
+        open_q <= !r_last_i;
       end
       if (r_sel_valid_q) begin
         if (r_push_i && r_idle_i) begin
           r_sel_valid_q     <= r_sel_remaining_q != '0;
           r_sel_remaining_q <= r_sel_remaining_q - 1'b1;
         end
-      end else if (closed_i && r_idle_i && !update_q && read_waiting != '0) begin
+      end else if (r_sel_start) begin
         r_sel_valid_q     <= 1'b1;
-        r_sel_id_q        <= r_sel_next_id;
         r_sel_remaining_q <= remaining_q[r_sel_next_id];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_push_i) begin
+      open_id_q <= r_id_i;
+    end
+    if (r_sel_start) begin
+      r_sel_id_q <= r_sel_next_id;
     end
   end
 
@@ -220,57 +225,37 @@ module cld_ni_tile_record
   assign r_end_last_o = r_sel_remaining_q == '0;
 
   // Count write bursts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_total_q <= '0;
-      for (int id = 0; id < NumIds; id++) begin
-        wdone_q[id] <= '0;
-      end
-    end else begin
-      write_total_q <= write_total_q + write_count_t'(aw_push_i) - write_count_t'(b_done_i);
-      for (int id = 0; id < NumIds; id++) begin
-        wdone_q[id] <= wdone_q[id] + write_count_t'(wlast_i && wlast_id_i == id_t'(id))
-            - write_count_t'(b_push_i && b_id_i == id_t'(id));
-      end
-    end
-  end
+  // An ID counts a burst from its last W beat until its B is taken, and the total until
+  // the B leaves the tile port.
+  cld_ni_tile_count #(
+      .BURSTS        (WriteBursts),
+      .ID_COUNT_WIDTH(WriteCountWidth)
+  ) u_write_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (aw_push_i),
+      .close_i    (b_done_i),
+      .add_i      (wlast_i),
+      .add_id_i   (wlast_id_i),
+      .remove_i   (b_push_i),
+      .remove_id_i(b_id_i),
+      .counts_o   (unused_write_counts),
+      .waiting_o  (write_waiting),
+      .first_id_o (b_end_id_o),
+      .total_o    (unused_write_total),
+      .room_o     (write_room_o),
+      .empty_o    (write_empty)
+  );
 
-  // Choose the next write to end
-  always_comb begin
-    write_first_id = '0;
-    for (int id = NumIds - 1; id >= 0; id--) begin
-      write_waiting[id] = wdone_q[id] != '0;
-      if (write_waiting[id]) begin
-        write_first_id = id_t'(id);
-      end
-    end
-  end
-
-  assign b_end_valid_o = closed_i && write_waiting != '0;
-  assign b_end_id_o = write_first_id;
-
-  // Report room
-  assign read_room_o = read_total_q < read_count_t'(ReadBursts);
-  assign write_room_o = write_total_q < write_count_t'(WriteBursts);
-  assign empty_o = read_total_q == '0 && write_total_q == '0;
+  assign b_end_valid_o = closed_i && write_waiting;
+  assign empty_o = read_empty && write_empty;
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push_i |-> read_room_o)
-  else $error("cld_ni_tile_record: read burst accepted beyond the limit");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_push_i |-> write_room_o)
-  else $error("cld_ni_tile_record: write burst accepted beyond the limit");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   read_total_q <= read_count_t'(ReadBursts)
-                   && write_total_q <= write_count_t'(WriteBursts))
-  else $error("cld_ni_tile_record: count above its bound");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(~free_q) <= int'(read_total_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(~free_q) <= int'(read_total))
   else $error("cld_ni_tile_record: free slots disagree with the read count");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) update_q |-> bursts_q[update_id_q] != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_q |-> bursts[update_id_q] != '0)
   else $error("cld_ni_tile_record: R beat for an ID with no read outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -281,11 +266,8 @@ module cld_ni_tile_record
                    r_push_i && open_q |-> r_id_i == open_id_q)
   else $error("cld_ni_tile_record: R beats of two bursts interleaved");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_push_i |-> wdone_q[b_id_i] != '0)
-  else $error("cld_ni_tile_record: B before the burst's last W beat");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_sel_valid_q |-> bursts_q[r_sel_id_q] != '0)
+                   r_sel_valid_q |-> bursts[r_sel_id_q] != '0)
   else $error("cld_ni_tile_record: ending chosen for an ID with no read outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !closed_i |-> !r_sel_valid_q)

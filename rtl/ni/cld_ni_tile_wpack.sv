@@ -221,12 +221,16 @@ module cld_ni_tile_wpack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q    <= 1'b0;
-      addr_q      <= '0;
       remaining_q <= '0;
     end else if (beat_fire) begin
       active_q    <= !last_beat;
-      addr_q      <= next_addr;
       remaining_q <= beat_remaining - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire) begin
+      addr_q <= next_addr;
     end
   end
 
@@ -274,17 +278,16 @@ module cld_ni_tile_wpack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_open_q <= 1'b0;
-      merge_strb_q <= '0;
     end else if (!net_active_i) begin
       merge_open_q <= 1'b0;
     end else if (beat_take) begin
       merge_open_q <= !beat_close_q;
-      merge_strb_q <= merged_strb;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
+      merge_strb_q <= merged_strb;
       merge_data_q <= merged_data;
     end
   end
