@@ -83,10 +83,6 @@ Weaknesses
   then acts only when an adaptive VC is grantable but the head lost
   allocation, so more traffic takes escape near saturation than finding R7
   assumed.
-- The reorder buffer reserves a read slot again while up to three read-data
-  entries of its previous chunk are still leaving from registers, and a write
-  entry one cycle before its B leaves. No data error was seen, but the
-  specification does not yet state when a slot is free.
 - Asynchronous FIFO outputs drop asynchronously when the other side enters
   reset, so a transfer on that clock edge can be half taken on the side that
   is not in reset.

@@ -266,6 +266,8 @@ a case is a full block of eight 16-byte beats. The commands are:
      - Reserve a write chunk, with the same ``local`` option.
    * - ``fill COUNT ID``
      - Reserve that many single-chunk reads of one ID.
+   * - ``fill_wr COUNT ID``
+     - Reserve that many single-chunk writes of one ID.
    * - ``ans NAME RESP``
      - Send the answer of a named chunk, with every word or the B set to
        ``OKAY`` or to an error.
@@ -280,6 +282,9 @@ a case is a full block of eight 16-byte beats. The commands are:
      - Start a flush with a cut, or end it once the unit is empty.
    * - ``wait N``
      - Wait N cycles.
+   * - ``reuse NEW OLD``
+     - Check that chunk NEW took the slot or entry of chunk OLD in the cycle
+       after the last R entry or the B of OLD left.
    * - ``drain``
      - Send every owed answer and wait until everything has left.
 
@@ -302,8 +307,36 @@ The models had to fix several points that the architecture leaves open:
   ID. If a later chunk could pass it, the slot deadlock above returns.
 - Writes reserve one entry per burst with the first chunk.
 - A slot is freed in the cycle its last beat leaves the output register, and
-  is free for a new reservation in the next cycle.
+  is free for a new reservation in the next cycle. The reuse rule below
+  states this for the RTL.
 - During a tile reset every output is taken at once and discarded.
+
+Slot and entry reuse
+--------------------
+
+A read slot is busy from the cycle it is reserved until the R entry that
+carries the last beat of its chunk has left the reorder buffer. That is the
+cycle in which ``r_valid_o`` and ``r_ready_i`` are both high for that entry,
+or, while ``flush_i`` is high, the cycle in which the entry is discarded. The
+slot can be reserved again from the next cycle. Entries of the chunk that
+wait in the read engine or in its three-entry output queue therefore keep the
+slot busy, even though their data has already been read from the RAM.
+
+A write entry is busy from the reservation of the first chunk of its burst
+until its B response has left. That is the cycle in which ``b_valid_o`` and
+``b_ready_i`` are both high, or, while ``flush_i`` is high, the cycle in
+which the response is discarded. A response that is picked during a flush is
+discarded in the cycle it is picked. The entry can be reserved again from the
+next cycle.
+
+An assertion in the read engine checks that no reservation takes a slot whose
+chunk is still being read or has an entry in the output queue, and one in
+``cld_ni_rob`` checks that no reservation takes the entry of the B response
+being presented or picked. The test case ``rob_slot_reuse`` offers a
+reservation in every cycle while the last entries of the only freeable slot,
+and then the B of the only freeable entry, are held at the output and
+released, and it requires the new reservation to take that slot or entry
+exactly one cycle after the output handshake.
 
 What the models leave out
 -------------------------
@@ -317,6 +350,9 @@ the following:
   and two writes
 - four words per slot (the pipeline model has two) and the packing of two
   tile beats into one R entry
+- the read engine's output queue (the model has one output register) and
+  the pop of an ID's list, which the RTL makes when the read engine takes a
+  chunk and not when the chunk's last beat leaves
 - interleaving of two response packets on different response VCs at
   ejection (each response is taken whole before the next)
 - the drain bit, the token bucket, express traffic and the latency monitors

@@ -16,6 +16,7 @@ rtl/ni/cld_ni_net_bucket.sv
 rtl/ni/cld_ni_net_inject.sv
 rtl/ni/cld_ni_net_eject.sv
 rtl/ni/cld_ni_rob_pick.sv
+rtl/ni/cld_ni_rob_list.sv
 rtl/ni/cld_ni_rob_read.sv
 rtl/ni/cld_ni_rob.sv
 rtl/ni/cld_ni_init_net.sv
@@ -26,6 +27,7 @@ rtl/ni/cld_ni_init_tile.sv
 rtl/ni/cld_ni_axi_init.sv
 rtl/ni/cld_targ_find_first.sv
 rtl/ni/cld_targ_inject.sv
+rtl/ni/cld_axi_chan_check.sv
 rtl/ni/cld_axi_mux.sv
 rtl/ni/cld_ni_axi_targ.sv
 rtl/ni/cld_region_wrap.sv

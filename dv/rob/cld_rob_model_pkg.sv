@@ -100,8 +100,6 @@ package cld_rob_model_pkg;
     int errors;
     int r_checked;
     int b_checked;
-    int early_reuse;
-    int early_most;
     bit in_burst;
     int burst_id;
     string name;
@@ -112,8 +110,6 @@ package cld_rob_model_pkg;
       name = test_name;
       clear();
       errors = 0;
-      early_reuse = 0;
-      early_most = 0;
       r_checked = 0;
       b_checked = 0;
     endfunction
@@ -183,36 +179,21 @@ package cld_rob_model_pkg;
       end
     endfunction
 
-    // True when every entry still to send comes from the chunk's last word,
-    // apart from one entry that may be one word earlier in the output stage
-    function bit last_word_read(read_record r);
-      int final_word;
-      int outside;
-      final_word = r.entry_word[r.entry_word.size()-1];
-      outside = 0;
-      for (int i = r.sent; i < r.expected.size(); i++) if (r.entry_word[i] != final_word) outside++;
-      return outside <= 1;
-    endfunction
-
     // Reservation of a read chunk
     function void reserve_read(read_chunk_t c, int slot);
       read_record r;
-      // A slot can be reserved again before its last entries have left. The data
-      // checks catch an answer that overwrites words still to be sent.
-      if (slot_owner.exists(slot)) begin
-        read_record old;
-        old = slot_owner[slot];
-        if (!old.answered)
-          fail($sformatf("slot %0d handed out while chunk %0d has no answer yet", slot, old.serial
-               ));
-        early_reuse++;
-        if (!last_word_read(old) && old.expected.size() - old.sent > early_most)
-          early_most = old.expected.size() - old.sent;
-      end
+      // Take a slot only once its last R entry has left
+      if (slot_owner.exists(slot))
+        fail($sformatf(
+             "slot %0d handed out while chunk %0d still has %0d R entries to send",
+             slot,
+             slot_owner[slot].serial,
+             slot_owner[slot].answered ?
+                 slot_owner[slot].expected.size() - slot_owner[slot].sent : -1
+             ));
       if (retired_slot.exists(slot))
         fail($sformatf("slot %0d handed out before its retired answer arrived", slot));
-      if (!slot_owner.exists(slot) && live_slots() >= slots)
-        fail("read reserved with every slot in use");
+      if (live_slots() >= slots) fail("read reserved with every slot in use");
       r = new();
       r.chunk = c;
       r.slot = slot;
@@ -228,21 +209,15 @@ package cld_rob_model_pkg;
     function void reserve_write(write_chunk_t c, int entry);
       write_record w;
       if (c.first) begin
-        // An entry may be reserved again once its B has been formed
-        if (entry_owner.exists(entry)) begin
-          if (!entry_owner[entry].closed ||
-              entry_owner[entry].answered != entry_owner[entry].chunks)
-            fail($sformatf(
-                 "entry %0d handed out while burst %0d still uses it",
-                 entry,
-                 entry_owner[entry].serial
-                 ));
-          else early_reuse++;
-        end
+        // Take an entry only once its B has left
+        if (entry_owner.exists(entry))
+          fail(
+              $sformatf(
+              "entry %0d handed out while burst %0d still uses it", entry, entry_owner[entry].serial
+              ));
         if (retired_entry.exists(entry))
           fail($sformatf("entry %0d handed out before its retired answers arrived", entry));
-        if (!entry_owner.exists(entry) && live_entries() >= entries)
-          fail("write reserved with every entry in use");
+        if (live_entries() >= entries) fail("write reserved with every entry in use");
         w = new();
         w.id = c.id;
         w.entry = entry;

@@ -146,6 +146,9 @@ module cld_rob_tb;
   owed_t name_owed[string];
   string leaving_name;
   bit leaving_seen;
+  longint name_cycle[string];
+  longint slot_left[int];
+  longint entry_left[int];
 
   bit flush_start;
   bit flush_on;
@@ -337,6 +340,7 @@ module cld_rob_tb;
     write_chunk_t wc;
     owed_t o;
     string name;
+    read_record leaving;
 
     if (!rst_n) return;
     if (flush && (r_valid || b_valid)) begin
@@ -344,41 +348,8 @@ module cld_rob_tb;
       $display("ERROR %s: output valid during flush (R %0b, B %0b)", test_name, r_valid, b_valid);
     end
 
-    // Outputs first, because a slot freed at this edge can be reserved again at it
-    // Spot the last entry of a named chunk waiting at the output
-    if (leaving_name != "" && r_valid && name_slot.exists(
-            leaving_name
-        ) && model.slot_owner.exists(
-            name_slot[leaving_name]
-        ) && model.slot_owner[name_slot[leaving_name]].sent + 1 ==
-            model.slot_owner[name_slot[leaving_name]].expected.size())
-      leaving_seen = 1;
-    if (leaving_name != "" && b_valid && name_entry.exists(
-            leaving_name
-        ) && int'(b_data.id) == name_id[leaving_name])
-      leaving_seen = 1;
-
-    if (r_valid && r_ready && !flush) begin
-      if ($test$plusargs("trace"))
-        $display(
-            "[%0d] R id %0d second %0b half %b resp %h last %b",
-            cycles,
-            r_data.id,
-            r_data.second,
-            r_data.half,
-            r_data.resp,
-            r_data.last
-        );
-      model.check_r(r_data);
-      last_progress = cycles;
-    end
-
-    if (b_valid && b_ready && !flush) begin
-      if ($test$plusargs("trace"))
-        $display("[%0d] B id %0d resp %0d", cycles, b_data.id, b_data.resp);
-      model.check_b(b_data);
-      last_progress = cycles;
-    end
+    // Reservations first, because a slot or entry that frees at this edge must not be taken
+    // at it
     if (rd_rsv_valid && rd_rsv_ready) begin
       rc   = read_stream.pop_front();
       name = read_names.pop_front();
@@ -397,8 +368,9 @@ module cld_rob_tb;
         );
       model.reserve_read(rc, int'(rd_rsv_slot));
       if (name != "") begin
-        name_slot[name] = int'(rd_rsv_slot);
-        name_id[name]   = rc.id;
+        name_slot[name]  = int'(rd_rsv_slot);
+        name_id[name]    = rc.id;
+        name_cycle[name] = cycles;
       end
       if (!rc.local_answer) begin
         o.write = 0;
@@ -430,6 +402,7 @@ module cld_rob_tb;
       if (name != "") begin
         name_entry[name] = int'(wr_rsv_entry);
         name_id[name] = wc.id;
+        name_cycle[name] = cycles;
       end
       if (!wc.local_answer) begin
         o.write = 1;
@@ -441,6 +414,47 @@ module cld_rob_tb;
         if (random_answers) owed.push_back(o);
         else if (name != "") name_owed[name] = o;
       end
+      last_progress = cycles;
+    end
+
+    // Spot the last entry of a named chunk waiting at the output
+    if (leaving_name != "" && r_valid && name_slot.exists(
+            leaving_name
+        ) && model.slot_owner.exists(
+            name_slot[leaving_name]
+        ) && model.slot_owner[name_slot[leaving_name]].sent + 1 ==
+            model.slot_owner[name_slot[leaving_name]].expected.size())
+      leaving_seen = 1;
+    if (leaving_name != "" && b_valid && name_entry.exists(
+            leaving_name
+        ) && int'(b_data.id) == name_id[leaving_name])
+      leaving_seen = 1;
+
+    if (r_valid && r_ready && !flush) begin
+      if ($test$plusargs("trace"))
+        $display(
+            "[%0d] R id %0d second %0b half %b resp %h last %b",
+            cycles,
+            r_data.id,
+            r_data.second,
+            r_data.half,
+            r_data.resp,
+            r_data.last
+        );
+      leaving = null;
+      if (model.read_queue[r_data.id].size() != 0) leaving = model.read_queue[r_data.id][0];
+      model.check_r(r_data);
+      if (leaving != null && leaving.answered && leaving.sent == leaving.expected.size())
+        slot_left[leaving.slot] = cycles;
+      last_progress = cycles;
+    end
+
+    if (b_valid && b_ready && !flush) begin
+      if ($test$plusargs("trace"))
+        $display("[%0d] B id %0d resp %0d", cycles, b_data.id, b_data.resp);
+      if (model.write_queue[b_data.id].size() != 0)
+        entry_left[model.write_queue[b_data.id][0].entry] = cycles;
+      model.check_b(b_data);
       last_progress = cycles;
     end
 
@@ -582,12 +596,52 @@ module cld_rob_tb;
     rst_n <= 1;
   endtask
 
+  // Check that a named chunk took the slot or entry of an older one in the first cycle the
+  // reuse rule allows
+  function automatic void check_reuse(string name, string old_name);
+    int index;
+    int got;
+    longint left;
+    bit write;
+    string kind;
+    if (!name_cycle.exists(name) || !name_cycle.exists(old_name)) begin
+      errors++;
+      $display("ERROR %s: reuse of unknown chunk %s or %s", test_name, name, old_name);
+      return;
+    end
+    write = name_entry.exists(old_name);
+    kind  = write ? "entry" : "slot";
+    index = write ? name_entry[old_name] : name_slot[old_name];
+    got   = write ? name_entry[name] : name_slot[name];
+    if (got != index) begin
+      errors++;
+      $display("ERROR %s: %s got %s %0d, not the %0d of %s", test_name, name, kind, got, index,
+               old_name);
+      return;
+    end
+    if (write ? !entry_left.exists(index) : !slot_left.exists(index)) begin
+      errors++;
+      $display("ERROR %s: the %s of %s was never freed by an output", test_name, kind, old_name);
+      return;
+    end
+    left = write ? entry_left[index] : slot_left[index];
+    if (name_cycle[name] != left + 1) begin
+      errors++;
+      $display("ERROR %s: %s reserved %s %0d in cycle %0d, %s left in cycle %0d", test_name, name,
+               kind, index, name_cycle[name], old_name, left);
+    end else begin
+      $display("[%0d] %s: %s took %s %0d one cycle after %s left", cycles, test_name, name, kind,
+               index, old_name);
+    end
+  endfunction
+
   // Directed case runner
   task automatic run_case(string path);
     int fd;
     string line;
     string command;
     string name;
+    string old_name;
     string resp_text;
     int id;
     int first;
@@ -660,6 +714,22 @@ module cld_rob_tb;
             read_names.push_back($sformatf("fill%0d", k));
           end
           while (read_stream.size() != 0) @(tick);
+        end
+        "fill_wr": begin
+          fields = $sscanf(line, "%s %d %d", command, count, id);
+          for (int k = 0; k < count; k++) begin
+            wc.id = id;
+            wc.first = 1;
+            wc.last = 1;
+            wc.local_answer = 0;
+            write_stream.push_back(wc);
+            write_names.push_back($sformatf("fill_wr%0d", k));
+          end
+          while (write_stream.size() != 0) @(tick);
+        end
+        "reuse": begin
+          fields = $sscanf(line, "%s %s %s", command, name, old_name);
+          check_reuse(name, old_name);
         end
         "ans": begin
           fields = $sscanf(line, "%s %s %s", command, name, resp_text);
@@ -836,9 +906,8 @@ module cld_rob_tb;
 
     errors += model.errors;
     if (errors == 0) begin
-      $display(
-          "PASS %s after %0d cycles, %0d R entries and %0d B checked, %0d early reuses (at most %0d entries left)",
-          test_name, cycles, model.r_checked, model.b_checked, model.early_reuse, model.early_most);
+      $display("PASS %s after %0d cycles, %0d R entries and %0d B checked", test_name, cycles,
+               model.r_checked, model.b_checked);
       $finish;
     end else begin
       $display("FAIL %s with %0d errors", test_name, errors);

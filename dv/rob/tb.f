@@ -6,6 +6,7 @@ rtl/common/cld_fifo.sv
 rtl/common/cld_arb_prio_age.sv
 rtl/ni/cld_ni_net_pkg.sv
 rtl/ni/cld_ni_rob_pick.sv
+rtl/ni/cld_ni_rob_list.sv
 rtl/ni/cld_ni_rob_read.sv
 rtl/ni/cld_ni_rob.sv
 dv/rob/cld_rob_model_pkg.sv

@@ -114,10 +114,8 @@ module cld_ni_rob
   rresp_t [Slots-1:0] slot_rresp_q;
   stamp_t [Slots-1:0] slot_stamp_q;
   age_t [Slots-1:0] slot_age_q;
-  slot_t [Slots-1:0] slot_next_q;
-  logic [Ids-1:0] rd_nonempty_q;
-  slot_t [Ids-1:0] rd_head_q;
-  slot_t [Ids-1:0] rd_tail_q;
+  logic [Ids-1:0] rd_nonempty;
+  slot_t [Ids-1:0] rd_head;
   logic slot_free_found;
   slot_t slot_free_index;
   logic rd_fire;
@@ -129,10 +127,8 @@ module cld_ni_rob
   logic [Entries-1:0][1:0] entry_resp_q;
   stamp_t [Entries-1:0] entry_stamp_q;
   age_t [Entries-1:0] entry_age_q;
-  entry_t [Entries-1:0] entry_next_q;
-  logic [Ids-1:0] wr_nonempty_q;
-  entry_t [Ids-1:0] wr_head_q;
-  entry_t [Ids-1:0] wr_tail_q;
+  logic [Ids-1:0] wr_nonempty;
+  entry_t [Ids-1:0] wr_head;
   logic entry_free_found;
   entry_t entry_free_index;
   logic [Entries-1:0] entry_reserve;
@@ -165,12 +161,13 @@ module cld_ni_rob
   logic load;
   id_t load_id;
   slot_t load_slot;
-  logic cur_finish;
+  logic chunk_done;
+  slot_t done_slot;
+  logic done_last;
+  id_t done_id;
+  logic slot_free;
   slot_t free_slot;
-  logic free_last;
-  id_t free_id;
   logic read_busy;
-
 
   // B engine
   logic [Entries-1:0] entry_done;
@@ -181,6 +178,9 @@ module cld_ni_rob
   logic b_take;
   logic b_load;
   logic b_valid_q;
+  entry_t b_entry_q;
+  logic b_leave;
+  logic b_drop;
   logic b_lat_valid_q;
   stamp_t b_stamp_q;
   age_t b_age_q;
@@ -239,19 +239,20 @@ module cld_ni_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vc_active_q <= '0;
-      vc_slot_q <= '0;
-      vc_word_q <= '0;
-      vc_word_last_q <= '0;
-    end else begin
-      if (rsp_read_head) begin
-        vc_active_q[rsp_vc_index] <= 1'b1;
-        vc_slot_q[rsp_vc_index] <= rsp_head_slot;
-        vc_word_q[rsp_vc_index] <= rsp_header.word_first;
-        vc_word_last_q[rsp_vc_index] <= rsp_header.word_last;
-      end else if (rsp_data) begin
-        vc_active_q[rsp_vc_index] <= !rsp_flit_i.tail;
-        vc_word_q[rsp_vc_index]   <= rsp_data_word + 1'b1;
-      end
+    end else if (rsp_read_head) begin
+      vc_active_q[rsp_vc_index] <= 1'b1;
+    end else if (rsp_data) begin
+      vc_active_q[rsp_vc_index] <= !rsp_flit_i.tail;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_read_head) begin
+      vc_slot_q[rsp_vc_index] <= rsp_head_slot;
+      vc_word_q[rsp_vc_index] <= rsp_header.word_first;
+      vc_word_last_q[rsp_vc_index] <= rsp_header.word_last;
+    end else if (rsp_data) begin
+      vc_word_q[rsp_vc_index] <= rsp_data_word + 1'b1;
     end
   end
 
@@ -265,8 +266,8 @@ module cld_ni_rob
       .flush_i(flush_i),
       .timer_i(timer_q),
       .timer_wrap_i(timer_wrap),
-      .head_valid_i(rd_nonempty_q),
-      .head_slot_i(rd_head_q),
+      .head_valid_i(rd_nonempty),
+      .head_slot_i(rd_head),
       .load_o(load),
       .load_id_o(load_id),
       .meta_i(slot_meta_q),
@@ -278,10 +279,14 @@ module cld_ni_rob
       .word_slot_i(rsp_data_slot),
       .word_index_i(rsp_data_word),
       .word_data_i(rsp_flit_i.payload[DataWidth-1:0]),
-      .free_o(cur_finish),
+      .done_o(chunk_done),
+      .done_slot_o(done_slot),
+      .done_last_o(done_last),
+      .done_id_o(done_id),
+      .free_o(slot_free),
       .free_slot_o(free_slot),
-      .free_last_o(free_last),
-      .free_id_o(free_id),
+      .reserve_i(rd_fire),
+      .reserve_slot_i(rd_rsv_slot_o),
       .r_valid_o(r_valid_o),
       .r_ready_i(r_ready_i),
       .r_o(r_o),
@@ -290,90 +295,77 @@ module cld_ni_rob
       .lat_o(lat_rd_o)
   );
 
-  assign load_slot = rd_head_q[load_id];
+  assign load_slot = rd_head[load_id];
 
   // Update slots
+  // A slot stays busy until the R entry that ends its chunk has left, so no reservation can
+  // take it while its data is still in the read engine or its output queue.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q <= '0;
       slot_complete_q <= '0;
       slot_waiting_q <= '0;
-      slot_meta_q <= '0;
-      slot_rresp_q <= '0;
-      slot_stamp_q <= '0;
-      slot_age_q <= '0;
     end else begin
-      for (int s = 0; s < Slots; s++) begin
-        slot_age_q[s] <= age_step(slot_age_q[s], timer_wrap);
-      end
       if (rd_fire) begin
         slot_busy_q[rd_rsv_slot_o] <= 1'b1;
         slot_complete_q[rd_rsv_slot_o] <= rd_rsv_local_i;
         slot_waiting_q[rd_rsv_slot_o] <= !rd_rsv_local_i;
-        slot_meta_q[rd_rsv_slot_o] <= '{
-            offset: rd_rsv_offset_i,
-            size: rd_rsv_size_i,
-            beats: rd_rsv_beats_i,
-            first: rd_rsv_first_i,
-            last: rd_rsv_last_i,
-            answered_here: rd_rsv_local_i
-        };
-        slot_rresp_q[rd_rsv_slot_o] <= {WordsPerBlock{rd_rsv_resp_i}};
-        slot_stamp_q[rd_rsv_slot_o] <= timer_q;
-        slot_age_q[rd_rsv_slot_o] <= AgeWidth'(timer_wrap);
-      end
-      if (rsp_read_head) begin
-        for (int w = 0; w < WordsPerBlock; w++) begin
-          // EXOKAY is never returned, because exclusives are plain accesses here
-          slot_rresp_q[rsp_head_slot][w] <=
-              (rsp_header.rresp[w] == RespExOkay) ? RespOkay : rsp_header.rresp[w];
-        end
       end
       if (rsp_done) begin
         slot_complete_q[rsp_data_slot] <= 1'b1;
         slot_waiting_q[rsp_data_slot]  <= 1'b0;
       end
-      if (cur_finish) begin
+      if (chunk_done) begin
+        slot_complete_q[done_slot] <= 1'b0;
+      end
+      if (slot_free) begin
         slot_busy_q[free_slot] <= 1'b0;
-        slot_complete_q[free_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Store the chunk geometry and answers
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Slots; s++) begin
+      slot_age_q[s] <= age_step(slot_age_q[s], timer_wrap);
+    end
+    if (rd_fire) begin
+      slot_meta_q[rd_rsv_slot_o] <= '{
+          offset: rd_rsv_offset_i,
+          size: rd_rsv_size_i,
+          beats: rd_rsv_beats_i,
+          first: rd_rsv_first_i,
+          last: rd_rsv_last_i,
+          answered_here: rd_rsv_local_i
+      };
+      slot_rresp_q[rd_rsv_slot_o] <= {WordsPerBlock{rd_rsv_resp_i}};
+      slot_stamp_q[rd_rsv_slot_o] <= timer_q;
+      slot_age_q[rd_rsv_slot_o] <= AgeWidth'(timer_wrap);
+    end
+    if (rsp_read_head) begin
+      for (int w = 0; w < WordsPerBlock; w++) begin
+        // EXOKAY is never returned, because exclusives are plain accesses here
+        slot_rresp_q[rsp_head_slot][w] <=
+            (rsp_header.rresp[w] == RespExOkay) ? RespOkay : rsp_header.rresp[w];
       end
     end
   end
 
   // Keep per-ID slot lists
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_nonempty_q <= '0;
-      rd_head_q <= '0;
-      rd_tail_q <= '0;
-      slot_next_q <= '0;
-    end else begin
-      for (int id = 0; id < Ids; id++) begin
-        if (rd_fire && rd_rsv_id_i == id_t'(id)) begin
-          if (load && load_id == id_t'(id)) begin
-            if (rd_head_q[id] == rd_tail_q[id]) begin
-              rd_head_q[id] <= rd_rsv_slot_o;
-            end else begin
-              rd_head_q[id] <= slot_next_q[rd_head_q[id]];
-              slot_next_q[rd_tail_q[id]] <= rd_rsv_slot_o;
-            end
-          end else if (rd_nonempty_q[id]) begin
-            slot_next_q[rd_tail_q[id]] <= rd_rsv_slot_o;
-          end else begin
-            rd_head_q[id] <= rd_rsv_slot_o;
-          end
-          rd_tail_q[id] <= rd_rsv_slot_o;
-          rd_nonempty_q[id] <= 1'b1;
-        end else if (load && load_id == id_t'(id)) begin
-          if (rd_head_q[id] == rd_tail_q[id]) begin
-            rd_nonempty_q[id] <= 1'b0;
-          end else begin
-            rd_head_q[id] <= slot_next_q[rd_head_q[id]];
-          end
-        end
-      end
-    end
-  end
+  cld_ni_rob_list #(
+      .ENTRIES(Slots),
+      .IDS(Ids)
+  ) u_rd_list (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(rd_fire),
+      .push_id_i(rd_rsv_id_i),
+      .push_index_i(rd_rsv_slot_o),
+      .pop_i(load),
+      .pop_id_i(load_id),
+      .nonempty_o(rd_nonempty),
+      .head_o(rd_head)
+  );
 
   // Merge chunk answers into each entry
   always_comb begin
@@ -401,26 +393,20 @@ module cld_ni_rob
   end
 
   // Update entries
+  // An entry stays busy until its B response has left or a flush has discarded it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_busy_q <= '0;
       entry_closed_q <= '0;
       entry_pending_q <= '0;
-      entry_resp_q <= '0;
-      entry_stamp_q <= '0;
-      entry_age_q <= '0;
       open_valid_q <= 1'b0;
       open_entry_q <= '0;
     end else begin
-      entry_resp_q <= entry_resp_d;
       entry_pending_q <= entry_pending_d;
       for (int e = 0; e < Entries; e++) begin
-        entry_age_q[e] <= age_step(entry_age_q[e], timer_wrap);
         if (entry_reserve[e] && wr_rsv_first_i) begin
-          entry_busy_q[e] <= 1'b1;
+          entry_busy_q[e]   <= 1'b1;
           entry_closed_q[e] <= 1'b0;
-          entry_stamp_q[e] <= timer_q;
-          entry_age_q[e] <= AgeWidth'(timer_wrap);
         end
         if (entry_reserve[e] && wr_rsv_last_i) begin
           entry_closed_q[e] <= 1'b1;
@@ -428,7 +414,7 @@ module cld_ni_rob
         if (wr_cut_i && open_valid_q && open_entry_q == entry_t'(e)) begin
           entry_closed_q[e] <= 1'b1;
         end
-        if (b_load && b_load_entry == entry_t'(e)) begin
+        if ((b_leave && b_entry_q == entry_t'(e)) || (b_drop && b_load_entry == entry_t'(e))) begin
           entry_busy_q[e] <= 1'b0;
         end
       end
@@ -441,40 +427,33 @@ module cld_ni_rob
     end
   end
 
-  // Keep per-ID entry lists
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_nonempty_q <= '0;
-      wr_head_q <= '0;
-      wr_tail_q <= '0;
-      entry_next_q <= '0;
-    end else begin
-      for (int id = 0; id < Ids; id++) begin
-        if (wr_fire && wr_rsv_first_i && wr_rsv_id_i == id_t'(id)) begin
-          if (b_load && b_load_id == id_t'(id)) begin
-            if (wr_head_q[id] == wr_tail_q[id]) begin
-              wr_head_q[id] <= wr_rsv_entry_o;
-            end else begin
-              wr_head_q[id] <= entry_next_q[wr_head_q[id]];
-              entry_next_q[wr_tail_q[id]] <= wr_rsv_entry_o;
-            end
-          end else if (wr_nonempty_q[id]) begin
-            entry_next_q[wr_tail_q[id]] <= wr_rsv_entry_o;
-          end else begin
-            wr_head_q[id] <= wr_rsv_entry_o;
-          end
-          wr_tail_q[id] <= wr_rsv_entry_o;
-          wr_nonempty_q[id] <= 1'b1;
-        end else if (b_load && b_load_id == id_t'(id)) begin
-          if (wr_head_q[id] == wr_tail_q[id]) begin
-            wr_nonempty_q[id] <= 1'b0;
-          end else begin
-            wr_head_q[id] <= entry_next_q[wr_head_q[id]];
-          end
-        end
+  // Store answers and start times
+  always_ff @(posedge clk_i) begin
+    entry_resp_q <= entry_resp_d;
+    for (int e = 0; e < Entries; e++) begin
+      entry_age_q[e] <= age_step(entry_age_q[e], timer_wrap);
+      if (entry_reserve[e] && wr_rsv_first_i) begin
+        entry_stamp_q[e] <= timer_q;
+        entry_age_q[e]   <= AgeWidth'(timer_wrap);
       end
     end
   end
+
+  // Keep per-ID entry lists
+  cld_ni_rob_list #(
+      .ENTRIES(Entries),
+      .IDS(Ids)
+  ) u_wr_list (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(wr_fire && wr_rsv_first_i),
+      .push_id_i(wr_rsv_id_i),
+      .push_index_i(wr_rsv_entry_o),
+      .pop_i(b_load),
+      .pop_id_i(b_load_id),
+      .nonempty_o(wr_nonempty),
+      .head_o(wr_head)
+  );
 
   // Pick a finished burst
   always_comb begin
@@ -482,7 +461,7 @@ module cld_ni_rob
       entry_done[e] = entry_busy_q[e] && entry_closed_q[e] && (entry_pending_q[e] == '0);
     end
     for (int id = 0; id < Ids; id++) begin
-      wr_candidate[id] = wr_nonempty_q[id] && entry_done[wr_head_q[id]];
+      wr_candidate[id] = wr_nonempty[id] && entry_done[wr_head[id]];
     end
   end
 
@@ -505,30 +484,38 @@ module cld_ni_rob
     end
   end
 
-  assign b_load_entry = wr_head_q[b_load_id];
+  assign b_load_entry = wr_head[b_load_id];
   assign b_take = !b_valid_q || b_ready_i || flush_i;
   assign b_load = b_take && (wr_candidate != '0);
+
+  // Free entries with their B
+  // A response that is loaded during a flush is discarded at once and frees its entry in the
+  // same cycle as the one it replaces.
+  assign b_leave = b_valid_q && (b_ready_i || flush_i);
+  assign b_drop = b_load && flush_i;
 
   // Send the write response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
-      b_q <= '0;
       b_lat_valid_q <= 1'b0;
-      b_stamp_q <= '0;
-      b_age_q <= '0;
     end else begin
-      b_lat_valid_q <= 1'b0;
+      b_lat_valid_q <= b_load && !flush_i;
       if (b_load) begin
         b_valid_q <= !flush_i;
-        b_q.id <= b_load_id;
-        b_q.resp <= entry_resp_q[b_load_entry];
-        b_lat_valid_q <= !flush_i;
-        b_stamp_q <= entry_stamp_q[b_load_entry];
-        b_age_q <= age_step(entry_age_q[b_load_entry], timer_wrap);
       end else if (b_take) begin
         b_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_load) begin
+      b_entry_q <= b_load_entry;
+      b_q.id <= b_load_id;
+      b_q.resp <= entry_resp_q[b_load_entry];
+      b_stamp_q <= entry_stamp_q[b_load_entry];
+      b_age_q <= age_step(entry_age_q[b_load_entry], timer_wrap);
     end
   end
 
@@ -538,12 +525,14 @@ module cld_ni_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lat_wr_valid_o <= 1'b0;
-      lat_wr_o <= '0;
     end else begin
       lat_wr_valid_o <= b_lat_valid_q;
-      if (b_lat_valid_q) begin
-        lat_wr_o <= latency_of(b_stamp_q, b_age_q, timer_q);
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_lat_valid_q) begin
+      lat_wr_o <= latency_of(b_stamp_q, b_age_q, timer_q);
     end
   end
 
@@ -582,8 +571,8 @@ module cld_ni_rob
           rd_bursts_in_q[rd_rsv_id_i] <= rd_bursts_in_q[rd_rsv_id_i] + 1'b1;
         end
       end
-      if (cur_finish && free_last) begin
-        rd_bursts_out_q[free_id] <= rd_bursts_out_q[free_id] + 1'b1;
+      if (chunk_done && done_last) begin
+        rd_bursts_out_q[done_id] <= rd_bursts_out_q[done_id] + 1'b1;
       end
       if (wr_fire && wr_rsv_first_i) begin
         entry_burst_q[wr_rsv_entry_o] <= wr_bursts_in_q[wr_rsv_id_i];
@@ -642,8 +631,18 @@ module cld_ni_rob
                    rsp_flit_i.valid && rsp_flit_i.head |-> rsp_read_head || rsp_write)
   else $error("cld_ni_rob: request packet at the reorder buffer");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_finish |-> slot_busy_q[free_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_free |-> slot_busy_q[free_slot])
   else $error("cld_ni_rob: slot freed twice");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (b_leave || b_drop) |-> entry_busy_q[b_leave ? b_entry_q : b_load_entry])
+  else $error("cld_ni_rob: entry freed twice");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_fire && wr_rsv_first_i |->
+                   !(b_valid_q && b_entry_q == wr_rsv_entry_o) &&
+                   !(b_load && b_load_entry == wr_rsv_entry_o))
+  else $error("cld_ni_rob: entry reserved while its B is still waiting to leave");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    load |-> slot_busy_q[load_slot] && slot_complete_q[load_slot])
@@ -652,7 +651,7 @@ module cld_ni_rob
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    load && slot_meta_q[load_slot].first && !flush_i |->
                    slot_burst_q[load_slot] == rd_bursts_out_q[load_id] +
-                   16'(cur_finish && free_last && free_id == load_id))
+                   16'(chunk_done && done_last && done_id == load_id))
   else $error("cld_ni_rob: read bursts of one ID out of order");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

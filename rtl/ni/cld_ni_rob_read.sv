@@ -37,11 +37,21 @@ module cld_ni_rob_read
     input logic [WordIndexWidth-1:0] word_index_i,
     input logic [DataWidth-1:0] word_data_i,
 
-    // Slot done
+    // Chunk read from the RAM
+    output logic done_o,
+    output logic [SlotWidth-1:0] done_slot_o,
+    output logic done_last_o,
+    output logic [TileIdWidth-1:0] done_id_o,
+
+    // Slot free once its last entry has left
     output logic free_o,
     output logic [SlotWidth-1:0] free_slot_o,
-    output logic free_last_o,
-    output logic [TileIdWidth-1:0] free_id_o,
+
+    // Reservations, seen only by the checks
+    // verilator lint_off UNUSEDSIGNAL
+    input logic reserve_i,
+    input logic [SlotWidth-1:0] reserve_slot_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Tile read data
     output logic r_valid_o,
@@ -62,6 +72,13 @@ module cld_ni_rob_read
   typedef logic [AgeWidth-1:0] age_t;
   typedef logic [WordIndexWidth-1:0] word_t;
   typedef logic [WordsPerBlock-1:0][1:0] rresp_t;
+
+  // R entry with the slot it comes from
+  typedef struct packed {
+    rpack_t pack;
+    logic   frees_slot;
+    slot_t  slot;
+  } out_entry_t;
 
   function automatic age_t age_step(age_t age, logic wrap);
     return (wrap && age != 2'd2) ? age + 1'b1 : age;
@@ -112,12 +129,16 @@ module cld_ni_rob_read
   logic form_valid_q;
   logic form_local_q;
   word_t form_word_q;
+  logic form_frees_q;
+  slot_t form_slot_q;
   rpack_t form_pack_q;
-  rpack_t form_pack;
+  out_entry_t form_entry;
   rpack_t issue_pack;
   logic [$clog2(OutDepth+1)-1:0] out_level;
   logic out_valid;
   logic out_push_ready;
+  logic out_pop;
+  out_entry_t out_head;
 
   // Candidate heads per ID
   // A burst is never interleaved, so while one is open only its ID may load.
@@ -186,44 +207,42 @@ module cld_ni_rob_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-      cur_slot_q <= '0;
-      cur_id_q <= '0;
-      cur_addr_q <= '0;
-      cur_size_q <= '0;
       cur_left_q <= '0;
-      cur_last_q <= 1'b0;
-      cur_local_q <= 1'b0;
-      cur_rresp_q <= '0;
-      burst_stamp_q <= '0;
-      burst_age_q <= '0;
       lock_valid_q <= 1'b0;
       lock_id_q <= '0;
     end else begin
-      burst_age_q <= age_step(burst_age_q, timer_wrap_i);
       if (load) begin
         cur_valid_q <= 1'b1;
-        cur_slot_q <= load_slot;
-        cur_id_q <= load_id;
-        cur_addr_q <= meta_i[load_slot].offset;
-        cur_size_q <= meta_i[load_slot].size;
         cur_left_q <= meta_i[load_slot].beats;
-        cur_last_q <= meta_i[load_slot].last;
-        cur_local_q <= meta_i[load_slot].answered_here;
-        cur_rresp_q <= rresp_i[load_slot];
         lock_valid_q <= !meta_i[load_slot].last;
         lock_id_q <= load_id;
-        if (meta_i[load_slot].first) begin
-          burst_stamp_q <= stamp_i[load_slot];
-          burst_age_q   <= age_step(age_i[load_slot], timer_wrap_i);
-        end
       end else if (issue) begin
         cur_valid_q <= !chunk_end;
-        cur_addr_q  <= pair ? after_pair_addr[OffsetWidth-1:0] : pair_addr[OffsetWidth-1:0];
         cur_left_q  <= cur_left_q - beats_used;
       end
       if (flush_i) begin
         lock_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // Load the chunk geometry
+  always_ff @(posedge clk_i) begin
+    burst_age_q <= age_step(burst_age_q, timer_wrap_i);
+    if (load) begin
+      cur_slot_q <= load_slot;
+      cur_id_q <= load_id;
+      cur_addr_q <= meta_i[load_slot].offset;
+      cur_size_q <= meta_i[load_slot].size;
+      cur_last_q <= meta_i[load_slot].last;
+      cur_local_q <= meta_i[load_slot].answered_here;
+      cur_rresp_q <= rresp_i[load_slot];
+      if (meta_i[load_slot].first) begin
+        burst_stamp_q <= stamp_i[load_slot];
+        burst_age_q   <= age_step(age_i[load_slot], timer_wrap_i);
+      end
+    end else if (issue) begin
+      cur_addr_q <= pair ? after_pair_addr[OffsetWidth-1:0] : pair_addr[OffsetWidth-1:0];
     end
   end
 
@@ -245,37 +264,40 @@ module cld_ni_rob_read
     );
   end
 
+  // Form the entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       form_valid_q <= 1'b0;
-      form_local_q <= 1'b0;
-      form_word_q <= '0;
-      form_pack_q <= '0;
-      lat_valid_o <= 1'b0;
-      lat_o <= '0;
+      lat_valid_o  <= 1'b0;
     end else begin
       form_valid_q <= issue;
-      lat_valid_o  <= 1'b0;
-      if (issue) begin
-        form_local_q <= cur_local_q;
-        form_word_q  <= cur_word;
-        form_pack_q  <= issue_pack;
-        if (cur_last_q && chunk_end && !flush_i) begin
-          lat_valid_o <= 1'b1;
-          lat_o <= latency_of(burst_stamp_q, burst_age_q, timer_i);
-        end
+      lat_valid_o  <= issue && cur_last_q && chunk_end && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      form_local_q <= cur_local_q;
+      form_word_q  <= cur_word;
+      form_frees_q <= chunk_end;
+      form_slot_q  <= cur_slot_q;
+      form_pack_q  <= issue_pack;
+      if (cur_last_q && chunk_end) begin
+        lat_o <= latency_of(burst_stamp_q, burst_age_q, timer_i);
       end
     end
   end
 
   // Attach the data
   always_comb begin
-    form_pack = form_pack_q;
-    form_pack.data = form_local_q ? '0 : bank_rdata[form_word_q];
+    form_entry.pack = form_pack_q;
+    form_entry.pack.data = form_local_q ? '0 : bank_rdata[form_word_q];
+    form_entry.frees_slot = form_frees_q;
+    form_entry.slot = form_slot_q;
   end
 
   cld_fifo #(
-      .T(rpack_t),
+      .T(out_entry_t),
       .DEPTH(OutDepth)
   ) u_r_fifo (
       .clk_i(clk_i),
@@ -283,26 +305,42 @@ module cld_ni_rob_read
       .flush_i(1'b0),
       .push_valid_i(form_valid_q),
       .push_ready_o(out_push_ready),
-      .push_data_i(form_pack),
+      .push_data_i(form_entry),
       .pop_valid_o(out_valid),
       .pop_ready_i(r_ready_i | flush_i),
-      .pop_data_o(r_o),
+      .pop_data_o(out_head),
       .level_o(out_level)
   );
 
   assign r_valid_o = out_valid && !flush_i;
+  assign r_o = out_head.pack;
+  assign out_pop = out_valid && (r_ready_i || flush_i);
+
+  // Free the slot with its last entry
+  // The slot stays busy while its entries wait in the output queue. It is then free for a
+  // reservation in the cycle after that entry leaves or is discarded by a flush.
+  assign free_o = out_pop && out_head.frees_slot;
+  assign free_slot_o = out_head.slot;
 
   assign load_o = load;
   assign load_id_o = load_id;
-  assign free_o = cur_finish;
-  assign free_slot_o = cur_slot_q;
-  assign free_last_o = cur_last_q;
-  assign free_id_o = cur_id_q;
+  assign done_o = cur_finish;
+  assign done_slot_o = cur_slot_q;
+  assign done_last_o = cur_last_q;
+  assign done_id_o = cur_id_q;
   assign busy_o = cur_valid_q || form_valid_q || out_valid;
 
 `ifndef SYNTHESIS
   // Assertions
+  localparam int unsigned PipePtrWidth = $clog2(OutDepth + 1);
+  localparam int unsigned PipeDepth = 2 ** PipePtrWidth;
+
   logic [SLOTS-1:0][WordsPerBlock-1:0] words_seen_q;
+  slot_t [PipeDepth-1:0] pipe_slot_q;
+  logic [PipePtrWidth-1:0] pipe_write_q;
+  logic [PipePtrWidth-1:0] pipe_read_q;
+  logic [PipePtrWidth:0] pipe_count_q;
+  logic [SLOTS-1:0] pipe_holds;
 
   // Track arrived words for the checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,6 +355,47 @@ module cld_ni_rob_read
       end
     end
   end
+
+  // Follow the slots of entries between the RAM read and the R handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_slot_q  <= '0;
+      pipe_write_q <= '0;
+      pipe_read_q  <= '0;
+      pipe_count_q <= '0;
+    end else begin
+      if (issue) begin
+        pipe_slot_q[pipe_write_q] <= cur_slot_q;
+        pipe_write_q <= pipe_write_q + 1'b1;
+      end
+      if (out_pop) begin
+        pipe_read_q <= pipe_read_q + 1'b1;
+      end
+      pipe_count_q <= pipe_count_q + (PipePtrWidth + 1)'(issue) - (PipePtrWidth + 1)'(out_pop);
+    end
+  end
+
+  always_comb begin
+    pipe_holds = '0;
+    for (int k = 0; k < PipeDepth; k++) begin
+      if (32'(k) < 32'(pipe_count_q)) begin
+        pipe_holds[pipe_slot_q[pipe_read_q+PipePtrWidth'(k)]] = 1'b1;
+      end
+    end
+    if (cur_valid_q) begin
+      pipe_holds[cur_slot_q] = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !reserve_i || !pipe_holds[reserve_slot_i])
+  else $error("cld_ni_rob_read: slot reserved while its data is still in the read pipeline");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pipe_count_q) <= OutDepth)
+  else $error("cld_ni_rob_read: more entries in flight than the output holds");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_pop |-> pipe_count_q != '0 && out_head.slot == pipe_slot_q[pipe_read_q])
+  else $error("cld_ni_rob_read: entry left from the wrong slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue && !cur_local_q |-> words_seen_q[cur_slot_q][cur_word])
