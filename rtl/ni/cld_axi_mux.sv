@@ -283,17 +283,6 @@ module cld_axi_mux
 
 `ifndef SYNTHESIS
   // Assertions
-  // Skip the first clock edge in the reset checks
-  // A reset that powers up asserted has no edge in simulation, so the flops behind it are only
-  // cleared at the first clock edge. The flag exists only in simulation and needs a start value.
-  // verilator lint_off PROCASSINIT
-  logic edge_seen = 1'b0;
-  // verilator lint_on PROCASSINIT
-
-  always_ff @(posedge clk_i) begin
-    edge_seen <= 1'b1;
-  end
-
   logic r_in_burst_q;
   logic [RegionIdWidth-1:0] r_id_q;
 
@@ -320,30 +309,36 @@ module cld_axi_mux
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_grant) && $onehot0(aw_grant))
   else $error("cld_axi_mux: grant not one-hot");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_req_o.ar_valid && !out_rsp_i.ar_ready |=>
-                   out_req_o.ar_valid && $stable(
-      out_req_o.ar
-  ))
-  else $error("cld_axi_mux: AR changed while stalled");
+  // Region port handshakes
+  cld_axi_chan_check #(
+      .T(cld_region_ax_t)
+  ) u_ar_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(out_req_o.ar_valid),
+      .ready_i(out_rsp_i.ar_ready),
+      .payload_i(out_req_o.ar)
+  );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_req_o.aw_valid && !out_rsp_i.aw_ready |=>
-                   out_req_o.aw_valid && $stable(
-      out_req_o.aw
-  ))
-  else $error("cld_axi_mux: AW changed while stalled");
+  cld_axi_chan_check #(
+      .T(cld_region_ax_t)
+  ) u_aw_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(out_req_o.aw_valid),
+      .ready_i(out_rsp_i.aw_ready),
+      .payload_i(out_req_o.aw)
+  );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_req_o.w_valid && !out_rsp_i.w_ready |=>
-                   out_req_o.w_valid && $stable(
-      out_req_o.w
-  ))
-  else $error("cld_axi_mux: W changed while stalled");
-
-  assert property (@(posedge clk_i) edge_seen && !rst_ni |->
-                   !out_req_o.ar_valid && !out_req_o.aw_valid && !out_req_o.w_valid)
-  else $error("cld_axi_mux: request valid in reset");
+  cld_axi_chan_check #(
+      .T(cld_region_w_t)
+  ) u_w_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(out_req_o.w_valid),
+      .ready_i(out_rsp_i.w_ready),
+      .payload_i(out_req_o.w)
+  );
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : gen_input_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)

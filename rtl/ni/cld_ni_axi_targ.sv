@@ -535,17 +535,6 @@ module cld_ni_axi_targ
 
 `ifndef SYNTHESIS
   // Assertions
-  // Skip the first clock edge in the reset checks
-  // A reset that powers up asserted has no edge in simulation, so the flops behind it are only
-  // cleared at the first clock edge. The flag exists only in simulation and needs a start value.
-  // verilator lint_off PROCASSINIT
-  logic edge_seen = 1'b0;
-  // verilator lint_on PROCASSINIT
-
-  always_ff @(posedge clk_i) begin
-    edge_seen <= 1'b1;
-  end
-
   logic [CountWidth-1:0] best_effort_held;
 
   always_comb begin
@@ -590,31 +579,39 @@ module cld_ni_axi_targ
   else $error("cld_ni_axi_targ: AW queue overflow");
 
   // AXI handshakes
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=>
-                   axi_req_o.ar_valid && $stable(
-      axi_req_o.ar
-  ))
-  else $error("cld_ni_axi_targ: AR changed while stalled");
+  cld_axi_chan_check #(
+      .T(cld_region_ax_t)
+  ) u_ar_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(axi_req_o.ar_valid),
+      .ready_i(axi_rsp_i.ar_ready),
+      .payload_i(axi_req_o.ar)
+  );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=>
-                   axi_req_o.aw_valid && $stable(
-      axi_req_o.aw
-  ))
-  else $error("cld_ni_axi_targ: AW changed while stalled");
+  cld_axi_chan_check #(
+      .T(cld_region_ax_t)
+  ) u_aw_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(axi_req_o.aw_valid),
+      .ready_i(axi_rsp_i.aw_ready),
+      .payload_i(axi_req_o.aw)
+  );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_req_o.w_valid && !axi_rsp_i.w_ready |=>
-                   axi_req_o.w_valid && $stable(
-      axi_req_o.w
-  ))
-  else $error("cld_ni_axi_targ: W changed while stalled");
+  cld_axi_chan_check #(
+      .T(cld_region_w_t)
+  ) u_w_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(axi_req_o.w_valid),
+      .ready_i(axi_rsp_i.w_ready),
+      .payload_i(axi_req_o.w)
+  );
 
-  assert property (@(posedge clk_i) edge_seen && !rst_ni |->
-                   !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid &&
-                   !axi_req_o.r_ready && !axi_req_o.b_ready)
-  else $error("cld_ni_axi_targ: AXI transfer possible in reset");
+  // Skip the first clock edge in the reset check, as the channel checks do
+  assert property (@(posedge clk_i) 1'b1 ##1 !rst_ni |-> !axi_req_o.r_ready && !axi_req_o.b_ready)
+  else $error("cld_ni_axi_targ: response ready in reset");
 
   // One response per request
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -124,17 +124,16 @@ module cld_targ_inject
       r_in_burst_q <= 1'b0;
       r_buf_q <= 1'b0;
       r_beat_q <= '0;
-      r_entry_q <= '0;
     end else if (r_fire) begin
       r_in_burst_q <= !axi_rsp_i.r.last;
       r_buf_q <= r_buf;
       r_beat_q <= r_beat + 1'b1;
-      r_entry_q <= r_entry;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
+      r_entry_q <= r_entry;
       rbuf_meta_q[r_buf] <= r_meta;
       rbuf_data_q[r_buf][r_beat] <= axi_rsp_i.r.data;
     end
@@ -162,6 +161,7 @@ module cld_targ_inject
   logic send_lane;
   logic send;
   flit_t inj_flit_q;
+  logic [FlitWidth-1:0] inj_payload_q;
 
   for (genvar c = 0; c < NumLanes; c++) begin : gen_lane
     logic [NumBufs-1:0] full_match;
@@ -283,6 +283,8 @@ module cld_targ_inject
   end
 
   // Register the outgoing flit
+  // Only the valid, VC and framing bits are reset. The payload has its own register, and the
+  // payload field of inj_flit_q stays zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_flit_q <= '0;
@@ -293,12 +295,20 @@ module cld_targ_inject
         inj_flit_q.vc <= send_lane ? VcRspExpress : VcRspAdaptive;
         inj_flit_q.head <= !lane_busy_q[send_lane];
         inj_flit_q.tail <= lane_tail[send_lane];
-        inj_flit_q.payload <= lane_payload[send_lane];
       end
     end
   end
 
-  assign inj_flit_o = inj_flit_q;
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      inj_payload_q <= lane_payload[send_lane];
+    end
+  end
+
+  always_comb begin
+    inj_flit_o = inj_flit_q;
+    inj_flit_o.payload = inj_payload_q;
+  end
 
   // Count credits of the router's access-point input buffers
   for (genvar c = 0; c < NumLanes; c++) begin : gen_credit
@@ -355,17 +365,6 @@ module cld_targ_inject
 
 `ifndef SYNTHESIS
   // Assertions
-  // Skip the first clock edge in the reset checks
-  // A reset that powers up asserted has no edge in simulation, so the flops behind it are only
-  // cleared at the first clock edge. The flag exists only in simulation and needs a start value.
-  // verilator lint_off PROCASSINIT
-  logic edge_seen = 1'b0;
-  // verilator lint_on PROCASSINIT
-
-  always_ff @(posedge clk_i) begin
-    edge_seen <= 1'b1;
-  end
-
   logic read_interleave;
 
   assign read_interleave = axi_rsp_i.r_valid && r_in_burst_q && (r_entry != r_entry_q);
@@ -409,7 +408,10 @@ module cld_targ_inject
                    free_o |-> entry_express_i[free_index_o] == free_express_o)
   else $error("cld_targ_inject: entry retired by the other class");
 
-  assert property (@(posedge clk_i) edge_seen && !rst_ni |-> !r_ready_o)
+  // Skip the first clock edge in the reset check
+  // A reset that is low from power-up clears the flops only at the first clock edge, and the
+  // delay in the sequence skips that edge without a flag that would need a start value.
+  assert property (@(posedge clk_i) 1'b1 ##1 !rst_ni |-> !r_ready_o)
   else $error("cld_targ_inject: R accepted in reset");
 `endif
 
