@@ -19,6 +19,7 @@ rtl/ni/cld_ni_net_bucket.sv
 rtl/ni/cld_ni_net_inject.sv
 rtl/ni/cld_ni_net_eject.sv
 rtl/ni/cld_ni_rob_pick.sv
+rtl/ni/cld_ni_rob_list.sv
 rtl/ni/cld_ni_rob_read.sv
 rtl/ni/cld_ni_rob.sv
 rtl/ni/cld_ni_init_net.sv
