@@ -314,29 +314,29 @@ The models had to fix several points that the architecture leaves open:
 Slot and entry reuse
 --------------------
 
-A read slot is busy from the cycle it is reserved until the R entry that
-carries the last beat of its chunk has left the reorder buffer. That is the
-cycle in which ``r_valid_o`` and ``r_ready_i`` are both high for that entry,
-or, while ``flush_i`` is high, the cycle in which the entry is discarded. The
-slot can be reserved again from the next cycle. Entries of the chunk that
-wait in the read engine or in its three-entry output queue therefore keep the
-slot busy, even though their data has already been read from the RAM.
+A read slot is busy from the cycle it is reserved until the R entry with the
+last beat of its chunk leaves the reorder buffer, which is the cycle in which
+``r_valid_o`` and ``r_ready_i`` are both high for that entry. During a flush
+the entry is discarded instead, and the slot is released in that cycle. You
+can reserve the slot again from the next cycle. Entries that wait in the read
+engine or in its three-entry output queue keep their slot busy, although
+their data has already been read from the RAM.
 
 A write entry is busy from the reservation of the first chunk of its burst
-until its B response has left. That is the cycle in which ``b_valid_o`` and
-``b_ready_i`` are both high, or, while ``flush_i`` is high, the cycle in
-which the response is discarded. A response that is picked during a flush is
-discarded in the cycle it is picked. The entry can be reserved again from the
+until its B response leaves, which is the cycle in which ``b_valid_o`` and
+``b_ready_i`` are both high. During a flush the response is discarded
+instead, in the cycle it is picked, or in the first cycle of the flush if it
+was already waiting at the output. You can reserve the entry again from the
 next cycle.
 
-An assertion in the read engine checks that no reservation takes a slot whose
-chunk is still being read or has an entry in the output queue, and one in
-``cld_ni_rob`` checks that no reservation takes the entry of the B response
-being presented or picked. The test case ``rob_slot_reuse`` offers a
-reservation in every cycle while the last entries of the only freeable slot,
-and then the B of the only freeable entry, are held at the output and
-released, and it requires the new reservation to take that slot or entry
-exactly one cycle after the output handshake.
+Two assertions check the rule. The read engine checks that no reservation
+takes a slot that is still being read or has an entry in the output queue,
+and ``cld_ni_rob`` checks that no reservation takes the entry of a B response
+that is presented or being picked. The test case ``rob_slot_reuse`` keeps
+every other slot and entry busy and holds the last R entries of one chunk,
+and then the B of one burst, at the output while a new reservation is offered
+in every cycle. It checks that the reservation takes the released slot or
+entry in the cycle right after the output handshake.
 
 What the models leave out
 -------------------------
