@@ -266,6 +266,8 @@ a case is a full block of eight 16-byte beats. The commands are:
      - Reserve a write chunk, with the same ``local`` option.
    * - ``fill COUNT ID``
      - Reserve that many single-chunk reads of one ID.
+   * - ``fill_wr COUNT ID``
+     - Reserve that many single-chunk writes of one ID.
    * - ``ans NAME RESP``
      - Send the answer of a named chunk, with every word or the B set to
        ``OKAY`` or to an error.
@@ -280,6 +282,9 @@ a case is a full block of eight 16-byte beats. The commands are:
      - Start a flush with a cut, or end it once the unit is empty.
    * - ``wait N``
      - Wait N cycles.
+   * - ``reuse NEW OLD``
+     - Check that chunk NEW took the slot or entry of chunk OLD in the cycle
+       after the last R entry or the B of OLD left.
    * - ``drain``
      - Send every owed answer and wait until everything has left.
 
@@ -302,8 +307,36 @@ The models had to fix several points that the architecture leaves open:
   ID. If a later chunk could pass it, the slot deadlock above returns.
 - Writes reserve one entry per burst with the first chunk.
 - A slot is freed in the cycle its last beat leaves the output register, and
-  is free for a new reservation in the next cycle.
+  is free for a new reservation in the next cycle. The reuse rule below
+  states this for the RTL.
 - During a tile reset every output is taken at once and discarded.
+
+Slot and entry reuse
+--------------------
+
+A read slot is busy from the cycle it is reserved until the R entry with the
+last beat of its chunk leaves the reorder buffer, which is the cycle in which
+``r_valid_o`` and ``r_ready_i`` are both high for that entry. During a flush
+the entry is discarded instead, and the slot is released in that cycle. You
+can reserve the slot again from the next cycle. Entries that wait in the read
+engine or in its three-entry output queue keep their slot busy, although
+their data has already been read from the RAM.
+
+A write entry is busy from the reservation of the first chunk of its burst
+until its B response leaves, which is the cycle in which ``b_valid_o`` and
+``b_ready_i`` are both high. During a flush the response is discarded
+instead, in the cycle it is picked, or in the first cycle of the flush if it
+was already waiting at the output. You can reserve the entry again from the
+next cycle.
+
+Two assertions check the rule. The read engine checks that no reservation
+takes a slot that is still being read or has an entry in the output queue,
+and ``cld_ni_rob`` checks that no reservation takes the entry of a B response
+that is presented or being picked. The test case ``rob_slot_reuse`` keeps
+every other slot and entry busy and holds the last R entries of one chunk,
+and then the B of one burst, at the output while a new reservation is offered
+in every cycle. It checks that the reservation takes the released slot or
+entry in the cycle right after the output handshake.
 
 What the models leave out
 -------------------------
@@ -317,6 +350,9 @@ the following:
   and two writes
 - four words per slot (the pipeline model has two) and the packing of two
   tile beats into one R entry
+- the read engine's output queue (the model has one output register) and
+  the pop of an ID's list, which the RTL makes when the read engine takes a
+  chunk and not when the chunk's last beat leaves
 - interleaving of two response packets on different response VCs at
   ejection (each response is taken whole before the next)
 - the drain bit, the token bucket, express traffic and the latency monitors
