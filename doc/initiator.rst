@@ -481,6 +481,57 @@ network chunk is still to be answered. Chunks that wait in the splitter or the
 collector do not keep ``idle_o`` low, because they have not started. A
 response still owed by a region does keep it low.
 
+Clock crossings
+---------------
+
+Each of the five crossings is a ``cld_async_fifo`` of depth 8 with Gray-coded
+pointers and two-flop synchronizers. Its write and read sides are reset
+separately. The valid, ready and active outputs of a side change only at an
+edge of that side's clock, except that a side's own reset closes it at once.
+
+A reset of either side empties the whole FIFO. The two sides agree on the
+clear through a four-phase handshake:
+
+1. A side raises a clear request when its reset is asserted and holds it until
+   the other side acknowledges, so you can use a reset shorter than a cycle of
+   the other clock.
+2. The other side sees the request through its synchronizer, closes its port
+   at that edge, clears its pointer and acknowledges.
+3. The requesting side then clears its own pointer and withdraws its request,
+   and the other side withdraws the acknowledgement.
+4. A side opens again (``wr_active_o`` or ``rd_active_o`` high) when its own
+   request is finished, the other side reports its request finished, and no
+   request from the other side is pending.
+
+The pointers are cleared only in this handshake, never by the reset itself.
+An asynchronous clear would move a Gray pointer by more than one step under
+the other side's synchronizer while that side is still open.
+
+A side that is not in reset closes at the latest at the third edge of its own
+clock after the other side's reset is asserted (the second edge in RTL
+simulation). Outside that window a side is never open while the other side
+is in reset. When
+the read side closes, it withdraws ``rd_valid_o`` even if the entry on offer
+was not taken.
+
+.. list-table:: Entries around a reset of either side
+   :header-rows: 1
+
+   * - Entry
+     - Outcome
+   * - Held in the FIFO when the reset is asserted
+     - Delivered if the read side takes it before it closes, otherwise
+       discarded
+   * - Accepted by the write side after the reset is asserted and before the
+       write side closes
+     - Delivered if the read side takes it before it closes, otherwise
+       discarded
+   * - Accepted after the write side has opened again
+     - Delivered
+
+An entry is never delivered twice, never delivered out of order and never
+delivered after the read side has closed for the reset that discards it.
+
 Resets
 ------
 

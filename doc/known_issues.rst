@@ -9,11 +9,6 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-- ``router/patience_held`` expects a head whose adaptive VC is held to wait
-  out the escape patience before it falls back, as the architecture's first
-  plan had it. The router specification now sends such a head to escape at
-  once (the fix of finding S2), so the test's expected value must follow the
-  specification. The design is not at fault.
 - ``top_small/bursts`` stops in the testbench with a null object reference in
   its burst generator (``make_ax``) before any burst is sent. The testbench
   must be fixed. Every burst type and size is still covered at unit level by
@@ -87,6 +82,7 @@ Weaknesses
   entries of its previous chunk are still leaving from registers, and a write
   entry one cycle before its B leaves. No data error was seen, but the
   specification does not yet state when a slot is free.
-- Asynchronous FIFO outputs drop asynchronously when the other side enters
-  reset, so a transfer on that clock edge can be half taken on the side that
-  is not in reset.
+- The clear handshake of the asynchronous FIFO is tested in RTL simulation
+  only (``common_units/async_*``), where a synchronizer never goes
+  metastable. The close bound of three edges and the tolerance of one cycle
+  of skew between the handshake bits rest on review, not on a test.

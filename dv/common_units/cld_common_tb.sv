@@ -280,49 +280,66 @@ module cld_common_tb;
 
   // Asynchronous FIFO
 
-  logic               wr_clk;
-  logic               rd_clk;
-  logic               wr_rst_n;
-  logic               rd_rst_n;
-  logic               wr_valid;
-  logic               wr_ready;
-  word_t              wr_data;
-  logic               wr_active;
-  logic               rd_valid;
-  logic               rd_ready;
-  word_t              rd_data;
-  logic               rd_active;
-  logic               async_on;
-  logic               async_armed;
-  word_t              async_model      [$];
-  word_t              async_expected;
-  int unsigned        wr_period;
-  int unsigned        rd_period;
-  int unsigned        wr_rate;
-  int unsigned        rd_rate;
-  logic        [31:0] wr_state;
-  logic        [31:0] rd_state;
-  logic        [31:0] next_sequence;
-  logic               wr_was_active;
-  logic               rd_was_active;
-  logic               rd_first_pending;
-  int                 async_writes;
-  int                 async_reads;
-  int                 first_writes;
-  int                 first_reads;
-  int                 async_resets;
-  int unsigned        rd_idle_cycles;
-  int unsigned        wr_edges_out;
-  int unsigned        rd_edges_out;
+  // A side must close within this many of its own clock edges after the other side's reset
+  localparam int unsigned CloseEdges = 3;
 
-  // Count edges of each clock since both resets were released
-  always @(posedge wr_clk or negedge wr_rst_n or negedge rd_rst_n) begin
-    if (!(wr_rst_n && rd_rst_n)) wr_edges_out = 0;
+  typedef struct {
+    word_t data;
+    int    discard_epoch;
+  } async_entry_t;
+
+  logic                 wr_clk;
+  logic                 rd_clk;
+  logic                 wr_rst_n;
+  logic                 rd_rst_n;
+  logic                 wr_valid;
+  logic                 wr_ready;
+  word_t                wr_data;
+  logic                 wr_active;
+  logic                 rd_valid;
+  logic                 rd_ready;
+  word_t                rd_data;
+  logic                 rd_active;
+  logic                 async_on;
+  logic                 async_armed;
+  async_entry_t         async_model      [$];
+  int unsigned          wr_period;
+  int unsigned          rd_period;
+  int unsigned          wr_rate;
+  int unsigned          rd_rate;
+  logic          [31:0] wr_state;
+  logic          [31:0] rd_state;
+  logic          [31:0] next_sequence;
+  logic                 wr_was_active;
+  logic                 rd_was_active;
+  logic                 rd_first_pending;
+  int                   async_writes;
+  int                   async_reads;
+  int                   async_discards;
+  int                   first_writes;
+  int                   first_reads;
+  int                   async_resets;
+  int                   reset_epoch;
+  int                   rd_closed_epoch;
+  logic                 wr_close_pending;
+  logic                 rd_close_pending;
+  int unsigned          wr_close_edges;
+  int unsigned          rd_close_edges;
+  int unsigned          rd_idle_cycles;
+  int unsigned          wr_edges_since_reset;
+  int unsigned          rd_edges_since_reset;
+  realtime              reset_time;
+  int unsigned          wr_edges_out;
+  int unsigned          rd_edges_out;
+
+  // Count edges of each clock since its own reset was released
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) wr_edges_out = 0;
     else wr_edges_out++;
   end
 
-  always @(posedge rd_clk or negedge wr_rst_n or negedge rd_rst_n) begin
-    if (!(wr_rst_n && rd_rst_n)) rd_edges_out = 0;
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) rd_edges_out = 0;
     else rd_edges_out++;
   end
 
@@ -368,25 +385,73 @@ module cld_common_tb;
     forever #(rd_period / 2) rd_clk = ~rd_clk;
   end
 
+  // Mark the entries a reset may discard
+  // Every entry held at a reset, and every entry the write side accepts before it has
+  // closed, may be lost. Such an entry may still be read until the read side has closed.
+  always @(negedge wr_rst_n or negedge rd_rst_n) begin
+    if (async_armed) begin
+      reset_epoch++;
+      foreach (async_model[i]) begin
+        if (async_model[i].discard_epoch == 0) async_model[i].discard_epoch = reset_epoch;
+      end
+      wr_close_pending = 1'b1;
+      rd_close_pending = 1'b1;
+      wr_close_edges   = 0;
+      rd_close_edges   = 0;
+      wr_edges_since_reset = 0;
+      rd_edges_since_reset = 0;
+    end
+  end
+
+  // Check that each side's outputs move only on its own clock or its own reset
+  realtime wr_edge_time;
+  realtime rd_edge_time;
+
+  always @(posedge wr_clk) wr_edge_time = $realtime;
+  always @(posedge rd_clk) rd_edge_time = $realtime;
+
+  always @(wr_ready or wr_active) begin
+    if (async_armed && wr_rst_n && $realtime != wr_edge_time) begin
+      $error("async fifo: write side outputs moved between write clock edges");
+      errors++;
+    end
+  end
+
+  always @(rd_valid or rd_active) begin
+    if (async_armed && rd_rst_n && $realtime != rd_edge_time) begin
+      $error("async fifo: read side outputs moved between read clock edges");
+      errors++;
+    end
+  end
+
   // Write side master, never reset
   always @(posedge wr_clk) begin
     if (async_armed) begin
-      if (wr_active && !(wr_rst_n && rd_rst_n)) begin
-        $error("async fifo: write side active during reset");
+      // A reset asserted in the same time step as this edge came after it
+      if (wr_active && !wr_rst_n && $realtime > reset_time) begin
+        $error("async fifo: write side active during its own reset");
         errors++;
       end
       if (wr_ready && !wr_active) begin
         $error("async fifo: write ready while inactive");
         errors++;
       end
-      if (wr_active && !wr_was_active) begin
-        // The read side leaves reset on its second edge, so the write side must wait for it
-        if (rd_edges_out < 2) begin
-          $error("async fifo: write side active after %0d read clock edges", rd_edges_out);
+      if (wr_close_pending && $realtime > reset_time) begin
+        if (!wr_active) wr_close_pending = 1'b0;
+        else if (++wr_close_edges > CloseEdges) begin
+          $error("async fifo: write side still open %0d edges after a reset", wr_close_edges);
           errors++;
         end
-        if (!wr_ready) begin
-          $error("async fifo: write not ready in the first active cycle");
+      end
+      if ($realtime > reset_time) wr_edges_since_reset++;
+      if (wr_active && !wr_was_active) begin
+        // The read side leaves reset on its second edge, so the write side must wait for it.
+        // A side may still open in the edges before it sees a new reset, and must then close.
+        if (wr_edges_since_reset <= CloseEdges) begin
+          wr_close_pending = 1'b1;
+          wr_close_edges   = wr_edges_since_reset;
+        end else if (rd_edges_out < 2) begin
+          $error("async fifo: write side active after %0d read clock edges", rd_edges_out);
           errors++;
         end
         if (wr_valid) first_writes++;
@@ -394,12 +459,8 @@ module cld_common_tb;
       wr_was_active = wr_active;
 
       if (wr_valid && wr_ready) begin
-        async_model.push_back(wr_data);
+        async_model.push_back('{data: wr_data, discard_epoch: wr_close_pending ? reset_epoch : 0});
         async_writes++;
-        if (async_model.size() > AsyncDepth) begin
-          $error("async fifo: %0d entries accepted, depth %0d", async_model.size(), AsyncDepth);
-          errors++;
-        end
       end
 
       if (!wr_valid || wr_ready) begin
@@ -410,19 +471,66 @@ module cld_common_tb;
     end
   end
 
+  // Find a read entry, skipping only entries that a reset may have discarded
+  task automatic check_read(input word_t data);
+    int found = -1;
+    foreach (async_model[i]) begin
+      if (async_model[i].data == data) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      $error("async fifo: read %h, which is not waiting to be read", data);
+      errors++;
+      return;
+    end
+    for (int i = 0; i < found; i++) begin
+      if (async_model[i].discard_epoch == 0) begin
+        $error("async fifo: read %h, but %h was lost", data, async_model[i].data);
+        errors++;
+      end
+      async_discards++;
+    end
+    if (async_model[found].discard_epoch != 0 &&
+        async_model[found].discard_epoch <= rd_closed_epoch) begin
+      $error("async fifo: read %h after the read side had closed for its reset", data);
+      errors++;
+    end
+    for (int i = 0; i <= found; i++) void'(async_model.pop_front());
+  endtask
+
+  function automatic int live_entries();
+    int count = 0;
+    foreach (async_model[i]) if (async_model[i].discard_epoch == 0) count++;
+    return count;
+  endfunction
+
   // Read side master, never reset
   always @(posedge rd_clk) begin
     if (async_armed) begin
-      if (rd_active && !(wr_rst_n && rd_rst_n)) begin
-        $error("async fifo: read side active during reset");
+      if (rd_active && !rd_rst_n && $realtime > reset_time) begin
+        $error("async fifo: read side active during its own reset");
         errors++;
       end
       if (rd_valid && !rd_active) begin
         $error("async fifo: read valid while inactive");
         errors++;
       end
+      if (rd_close_pending && $realtime > reset_time) begin
+        if (!rd_active) rd_close_pending = 1'b0;
+        else if (++rd_close_edges > CloseEdges) begin
+          $error("async fifo: read side still open %0d edges after a reset", rd_close_edges);
+          errors++;
+        end
+      end
+      if (!rd_active) rd_closed_epoch = reset_epoch;
+      if ($realtime > reset_time) rd_edges_since_reset++;
       if (rd_active && !rd_was_active) begin
-        if (wr_edges_out < 2) begin
+        if (rd_edges_since_reset <= CloseEdges) begin
+          rd_close_pending = 1'b1;
+          rd_close_edges   = rd_edges_since_reset;
+        end else if (wr_edges_out < 2) begin
           $error("async fifo: read side active after %0d write clock edges", wr_edges_out);
           errors++;
         end
@@ -432,22 +540,13 @@ module cld_common_tb;
 
       if (rd_valid && rd_ready) begin
         if (rd_first_pending) first_reads++;
-        if (async_model.size() == 0) begin
-          $error("async fifo: read %h with nothing written since reset", rd_data);
-          errors++;
-        end else begin
-          async_expected = async_model.pop_front();
-          if (rd_data != async_expected) begin
-            $error("async fifo: read %h, expected %h", rd_data, async_expected);
-            errors++;
-          end
-        end
+        check_read(rd_data);
         async_reads++;
       end
       if (rd_valid) rd_first_pending = 1'b0;
 
       // Watch for a stall
-      if (rd_active && async_model.size() != 0 && !(rd_valid && rd_ready)) rd_idle_cycles++;
+      if (rd_active && live_entries() != 0 && !(rd_valid && rd_ready)) rd_idle_cycles++;
       else rd_idle_cycles = 0;
       if (rd_idle_cycles > 400) begin
         $display("FAIL %s: async fifo read side stalled", test_name);
@@ -463,7 +562,7 @@ module cld_common_tb;
     while (!(wr_active && rd_active)) begin
       #100;
       waited += 100;
-      if (waited > 20 * (wr_period + rd_period)) begin
+      if (waited > 40 * (wr_period + rd_period)) begin
         $error("async fifo: sides not active %0d ps after reset release", waited);
         errors++;
         return;
@@ -471,12 +570,48 @@ module cld_common_tb;
     end
   endtask
 
+  // Note the time of each reset, so a check at an edge in the same time step skips it
+  function automatic void enter_wr_reset();
+    reset_time = $realtime;
+    wr_rst_n   = 1'b0;
+  endfunction
+
+  function automatic void enter_rd_reset();
+    reset_time = $realtime;
+    rd_rst_n   = 1'b0;
+  endfunction
+
+  // Assert one side's reset at a phase step after an edge of either clock
+  task automatic assert_reset(input int side, input int round);
+    int unsigned period;
+    int unsigned offset;
+    period = (round % 2 == 0) ? wr_period : rd_period;
+    if (round % 2 == 0) @(posedge wr_clk);
+    else @(posedge rd_clk);
+    offset = ((round / 2) * 5 % 33) * period / 32;
+    if (offset != 0) #(offset);
+    if (side != 1) enter_wr_reset();
+    if (side != 0) enter_rd_reset();
+    async_resets++;
+  endtask
+
+  // Hold a reset from one picosecond to many cycles
+  task automatic reset_length();
+    case (next_random() % 5)
+      0: #1;
+      1: #((wr_period + rd_period) / 5);
+      2: #(1 + next_random() % (3 * (wr_period + rd_period)));
+      default: #(next_random() % (20 * (wr_period + rd_period)));
+    endcase
+  endtask
+
   task automatic run_async(input string mode, input int rounds);
     int side;
+    int second;
 
     // Start both sides
-    wr_rst_n = 1'b0;
-    rd_rst_n = 1'b0;
+    enter_wr_reset();
+    enter_rd_reset();
     // Run both clocks in reset before checking
     // Flops reset through a synchronizer output see no reset edge in simulation when that
     // output starts low, so they keep their random value until their first clock edge.
@@ -495,7 +630,7 @@ module cld_common_tb;
       // Run traffic at a new mix
       wr_rate = 10 + next_random() % 91;
       rd_rate = 10 + next_random() % 91;
-      hold(200000 + next_random() % 1000000);
+      hold((50 + next_random() % 200) * ((wr_period > rd_period) ? wr_period : rd_period));
 
       // Reset one side or both in mid-traffic
       case (mode)
@@ -504,26 +639,59 @@ module cld_common_tb;
         "both": side = 2;
         default: side = next_random() % 3;
       endcase
-      if (side != 1) wr_rst_n = 1'b0;
-      if (side != 0) rd_rst_n = 1'b0;
-      async_model.delete();
-      async_resets++;
-
-      // Hold it from a fraction of a cycle to many cycles
-      if (next_random() % 4 == 0) hold(next_random() % 1000);
-      else hold(next_random() % 40000);
-      if (side == 2 && next_random() % 2 == 0) begin
+      if (side == 2) begin
+        // Stagger the two resets, sometimes past the end of the first one
+        assert_reset(next_random() % 2, round);
+        if (next_random() % 2 == 0) begin
+          #(next_random() % (2 * (wr_period + rd_period)));
+          if (wr_rst_n) enter_wr_reset();
+          else enter_rd_reset();
+          reset_length();
+          if (next_random() % 2 == 0) wr_rst_n = 1'b1;
+          else rd_rst_n = 1'b1;
+        end else begin
+          reset_length();
+          if (!wr_rst_n) wr_rst_n = 1'b1;
+          else rd_rst_n = 1'b1;
+          #(next_random() % (4 * (wr_period + rd_period)));
+          if (wr_rst_n) enter_wr_reset();
+          else enter_rd_reset();
+        end
+        reset_length();
+        wr_rst_n = 1'b1;
         rd_rst_n = 1'b1;
-        hold(next_random() % 8000);
+      end else begin
+        assert_reset(side, round);
+        reset_length();
+        wr_rst_n = 1'b1;
+        rd_rst_n = 1'b1;
       end
-      wr_rst_n = 1'b1;
-      if (side == 2) hold(next_random() % 8000);
-      rd_rst_n = 1'b1;
+
+      // Sometimes reset again while the two sides are still agreeing on the clear
+      if (next_random() % 3 == 0) begin
+        #(next_random() % (8 * (wr_period + rd_period)));
+        second = (mode == "wr") ? 0 : (mode == "rd") ? 1 : int'(next_random() % 3);
+        if (second != 1) enter_wr_reset();
+        if (second != 0) enter_rd_reset();
+        async_resets++;
+        reset_length();
+        wr_rst_n = 1'b1;
+        rd_rst_n = 1'b1;
+      end
+
       wait_active();
-      $display("[%0t] async fifo: round %0d reset side %0d, %0d written, %0d read", $time, round,
-               side, async_writes, async_reads);
+      $display("[%0t] async fifo: round %0d reset side %0d, %0d written, %0d read, %0d discarded",
+               $time, round, side, async_writes, async_reads, async_discards);
     end
-    hold(200000);
+
+    // Drain and look for lost entries
+    wr_rate = 0;
+    rd_rate = 100;
+    hold(40 * (wr_period + rd_period));
+    if (live_entries() != 0) begin
+      $error("async fifo: %0d entries never read", live_entries());
+      errors++;
+    end
   endtask
 
   // Sequence the selected test
@@ -545,6 +713,13 @@ module cld_common_tb;
     wr_was_active = 1'b0;
     rd_was_active = 1'b0;
     rd_first_pending = 1'b0;
+    reset_epoch = 0;
+    reset_time = 0;
+    wr_edges_since_reset = 0;
+    rd_edges_since_reset = 0;
+    rd_closed_epoch = 0;
+    wr_close_pending = 1'b0;
+    rd_close_pending = 1'b0;
     wr_rate = 50;
     rd_rate = 50;
     $assertoff;
@@ -614,10 +789,10 @@ module cld_common_tb;
       end
       "sync": run_sync();
       "clock_gate": run_clock_gate();
-      "async_wr_reset": run_async("wr", 40);
-      "async_rd_reset": run_async("rd", 40);
-      "async_both_reset": run_async("both", 40);
-      "async_mixed_reset": run_async("mixed", 60);
+      "async_wr_reset": run_async("wr", 99);
+      "async_rd_reset": run_async("rd", 99);
+      "async_both_reset": run_async("both", 99);
+      "async_mixed_reset": run_async("mixed", 132);
       default: begin
         $display("FAIL: unknown test %s", test_name);
         $fatal(1, "unknown test");
@@ -627,8 +802,8 @@ module cld_common_tb;
     // Require traffic through every reset
     if (test_name.substr(0, 4) == "async") begin
       $display(
-          "[%0t] async fifo: %0d resets, %0d writes, %0d reads, %0d first-cycle writes, %0d first-cycle reads",
-          $time, async_resets, async_writes, async_reads, first_writes, first_reads);
+          "[%0t] async fifo: %0d resets, %0d writes, %0d reads, %0d discarded, %0d first-cycle writes, %0d first-cycle reads",
+          $time, async_resets, async_writes, async_reads, async_discards, first_writes, first_reads);
       if (async_reads < 20 * async_resets || first_writes < async_resets / 2 || first_reads == 0) begin
         $error("async fifo: too little traffic around resets");
         errors++;

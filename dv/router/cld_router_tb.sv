@@ -1403,12 +1403,13 @@ module cld_router_tb;
                packets[blocked].out_port, packets[blocked].out_vc, latency);
       if (!packets[blocked].done || packets[blocked].out_port != PortNorth)
         fail($sformatf("packet %0d did not fall back to the north escape VC", blocked));
-      if (check_patience && latency != HopLatency + value)
+      // The held adaptive VC is not grantable, so patience must not delay the fall-back
+      if (check_patience && latency != HopLatency)
         fail($sformatf(
              "fall-back after %0d cycles with patience %0d, expected %0d",
              latency,
              value,
-             HopLatency + value
+             HopLatency
              ));
 
       $display("[%0d] release the credits, the next packet takes the adaptive VC again", cycle);

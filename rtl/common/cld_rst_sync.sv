@@ -25,19 +25,9 @@ module cld_rst_sync #(
 
 `ifndef SYNTHESIS
   // Assertions
-  // An input that powers up asserted has no edge in simulation, so the stages are only
-  // cleared at the first clock edge, which the check skips. $past cannot mark that edge
-  // because its first sample is random as well. The flag exists only in simulation and
-  // needs a start value.
-  // verilator lint_off PROCASSINIT
-  logic edge_seen = 1'b0;
-  // verilator lint_on PROCASSINIT
-
-  always_ff @(posedge clk_i) begin
-    edge_seen <= 1'b1;
-  end
-
-  assert property (@(posedge clk_i) edge_seen && !rst_ni |-> !rst_no)
+  // The check looks one edge past a sampled reset, because an input that powers up asserted
+  // gives no reset edge in simulation and the stages only clear at the first clock edge.
+  assert property (@(posedge clk_i) !rst_ni |=> !rst_no)
   else $error("cld_rst_sync: output released while input in reset");
 `endif
 

@@ -46,6 +46,11 @@ module cld_input_unit
   } vc_state_e;
 
   flit_t                                     in_q;
+  flit_t                                     in_data_q;
+  logic                                      in_valid_q;
+  cld_vc_t                                   in_vc_q;
+  logic                                      in_head_q;
+  logic                                      in_tail_q;
   vc_state_e [NumVcs-1:0]                    state_q;
   vc_state_e [NumVcs-1:0]                    state_d;
   cld_port_t [NumVcs-1:0]                    out_port_q;
@@ -65,10 +70,31 @@ module cld_input_unit
   // Capture the link
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_q <= '0;
+      in_valid_q <= 1'b0;
+      in_vc_q    <= '0;
+      in_head_q  <= 1'b0;
+      in_tail_q  <= 1'b0;
     end else begin
-      in_q <= flit_i;
+      in_valid_q <= flit_i.valid;
+      in_vc_q    <= flit_i.vc;
+      in_head_q  <= flit_i.head;
+      in_tail_q  <= flit_i.tail;
     end
+  end
+
+  // Keep the route and payload out of reset
+  always_ff @(posedge clk_i) begin
+    if (flit_i.valid) begin
+      in_data_q <= flit_i;
+    end
+  end
+
+  always_comb begin
+    in_q       = in_data_q;
+    in_q.valid = in_valid_q;
+    in_q.vc    = in_vc_q;
+    in_q.head  = in_head_q;
+    in_q.tail  = in_tail_q;
   end
 
   // Buffer each VC

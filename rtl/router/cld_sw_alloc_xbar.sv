@@ -69,7 +69,11 @@ module cld_sw_alloc_xbar
   flit_t     [NUM_PORTS-1:0]                                 switch_d;
   flit_t     [NUM_PORTS-1:0]                                 switch_q;
   flit_t     [NUM_PORTS-1:0]                                 out_d;
-  flit_t     [NUM_PORTS-1:0]                                 out_q;
+  flit_t     [NUM_PORTS-1:0]                                 out_data_q;
+  logic      [NUM_PORTS-1:0]                                 out_valid_q;
+  cld_vc_t   [NUM_PORTS-1:0]                                 out_vc_q;
+  logic      [NUM_PORTS-1:0]                                 out_head_q;
+  logic      [NUM_PORTS-1:0]                                 out_tail_q;
 
   // Check parameters
   if (NUM_PORTS < 2 || NUM_PORTS > 6) begin : gen_size_check
@@ -214,18 +218,19 @@ module cld_sw_alloc_xbar
     end
   end
 
+  // A switch register is read only while its select bit is set, so the flit itself has no reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_q <= '0;
-      switch_q <= '0;
     end else begin
       select_q <= select_d;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (input_sent[p]) begin
-          switch_q[p] <= switch_d[p];
-        end else begin
-          switch_q[p].valid <= 1'b0;
-        end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (input_sent[p]) begin
+        switch_q[p] <= switch_d[p];
       end
     end
   end
@@ -242,15 +247,40 @@ module cld_sw_alloc_xbar
     end
   end
 
+  // Reset only the control fields of the output registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q <= '0;
+      out_valid_q <= '0;
+      out_vc_q    <= '0;
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
     end else begin
-      out_q <= out_d;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        out_valid_q[o] <= out_d[o].valid;
+        out_vc_q[o]    <= out_d[o].vc;
+        out_head_q[o]  <= out_d[o].head;
+        out_tail_q[o]  <= out_d[o].tail;
+      end
     end
   end
 
-  assign out_flit_o = out_q;
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (out_d[o].valid) begin
+        out_data_q[o] <= out_d[o];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      out_flit_o[o]       = out_data_q[o];
+      out_flit_o[o].valid = out_valid_q[o];
+      out_flit_o[o].vc    = out_vc_q[o];
+      out_flit_o[o].head  = out_head_q[o];
+      out_flit_o[o].tail  = out_tail_q[o];
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions
