@@ -69,10 +69,12 @@ Weaknesses
   takes about 4.5 minutes and 4 GiB, the elaboration check about 16 minutes
   and 5 GiB, and each testbench with a mesh of routers several minutes to
   build.
-- The default escape tables built by the C model are unbalanced across the
-  cut between rows 3 and 4 (busiest escape link 5.62 against an even share of
-  2.85 for uniform traffic), which bounds escape-only throughput near 0.18
-  flit per node per cycle and puts the adaptive 0.28 target at risk.
+- The default escape tables built by the C model load the busiest escape
+  link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
+  between rows 3 and 4. This bounds escape-only throughput at 0.266 flit per
+  node per cycle, below the adaptive target of 0.28, so that target depends
+  on how little traffic falls back to escape. The 8x8 mesh tests
+  (``dv/mesh_default``) have not been run on these tables.
 - The router requests escape at once when no adaptive VC is grantable, which
   is the fix for finding S2. On router-to-router links the escape patience
   then acts only when an adaptive VC is grantable but the head lost

@@ -118,7 +118,18 @@ The builder then grows the routes again. The dependency graph is seeded with
 every turn that up*/down* allows, and a shorter or less loaded route may add
 other turns where they keep the graph acyclic. Four passes reweigh each link by
 its load in the previous pass. The result is kept only if its busiest link is
-lighter. Every step is deterministic.
+lighter.
+
+Last, the builder moves routes off the busiest link one next hop at a time.
+It takes the busiest link and, among the routers whose route to some
+destination crosses it, changes the next hop of one router towards that
+destination. The move is taken only if the new route avoids the router itself
+and the busiest link, every link on it stays below the old peak, the
+dependency graph over the routes of all router pairs stays acyclic, and the
+route is no longer than before or at most two hops longer than the shortest
+path. Of the allowed moves, the one that leaves the least load on its first
+link wins, with shorter routes preferred. The builder repeats this until the
+busiest link can no longer be relieved. Every step is deterministic.
 
 Adaptive masks and closure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,29 +342,125 @@ tile traffic.
      - 1.000
      - 1.000
    * - Degree of adaptiveness, escape-only tables
-     - 0.380
+     - 0.352
      - 0.791
    * - Mean escape route and mean shortest path, hops
-     - 5.80 and 5.52
+     - 5.95 and 5.52
      - 3.88 and 3.27
    * - Busiest escape link
-     - 5.62, (5,4) north
+     - 3.76, (5,4) south
      - 2.82
    * - Busiest escape link on the cut between rows 3 and 4
-     - 5.47 north, 4.40 south
+     - 3.64 north, 3.76 south
      - not applicable
    * - Escape-only throughput bound
-     - 0.178 flit/node/cycle
+     - 0.266 flit/node/cycle
      - 0.355 flit/node/cycle
    * - Application-specific graphs
      - no faults, no mask port dropped
      - no faults, no mask port dropped
 
-The escape routes are far from balanced on the default configuration. An even
-split of uniform traffic over the five links of the cut between rows 3 and 4
-would load each with 2.85, so the escape-only figure cannot reach 0.28
-flit/node/cycle with these tables. The adaptive figure depends on how much
-traffic falls back to escape near saturation.
+The table below gives the busiest escape link of every horizontal cut in the
+default configuration, before and after the builder moved routes off the
+peak links (171 next hops are moved). An even split of uniform traffic over
+the five links of the cut between rows 3 and 4 would load each with 2.85.
+The small configuration is a ring of 12 routers around its region, where the
+builder finds no allowed move, so its tables are the same with and without
+this step.
+
+.. list-table:: Busiest escape link per cut, default configuration
+   :header-rows: 1
+
+   * - Cut between rows
+     - Links
+     - North before
+     - South before
+     - North after
+     - South after
+   * - 0 and 1
+     - 8
+     - 1.76
+     - 1.62
+     - 1.55
+     - 1.67
+   * - 1 and 2
+     - 7
+     - 3.24
+     - 2.91
+     - 2.65
+     - 2.78
+   * - 2 and 3
+     - 5
+     - 4.84
+     - 4.46
+     - 3.75
+     - 3.75
+   * - 3 and 4
+     - 5
+     - 5.47
+     - 4.40
+     - 3.64
+     - 3.76
+   * - 4 and 5
+     - 5
+     - 5.62
+     - 4.31
+     - 3.69
+     - 3.75
+   * - 5 and 6
+     - 7
+     - 3.31
+     - 2.29
+     - 2.65
+     - 2.80
+   * - 6 and 7
+     - 8
+     - 1.51
+     - 1.36
+     - 1.51
+     - 1.82
+
+On the cut between rows 3 and 4 the load moved from column 5 to columns 6 and
+7, and the two links west of the center region (columns 1 and 2, which carry
+the traffic around the west region) stay at or below 2.91.
+
+.. list-table:: Escape load across the cut between rows 3 and 4
+   :header-rows: 1
+
+   * - Column
+     - North before
+     - South before
+     - North after
+     - South after
+   * - 1
+     - 2.76
+     - 1.55
+     - 2.91
+     - 1.65
+   * - 2
+     - 2.20
+     - 2.91
+     - 2.15
+     - 2.73
+   * - 5
+     - 5.47
+     - 4.40
+     - 3.64
+     - 3.76
+   * - 6
+     - 2.64
+     - 3.11
+     - 3.62
+     - 3.75
+   * - 7
+     - 2.49
+     - 3.60
+     - 3.25
+     - 3.67
+
+The last step makes the escape routes 0.15 hops longer on average. The escape-only
+throughput bound of 0.266 is still below 0.28, and the adaptive figure
+depends on how much traffic falls back to escape near saturation.
 
 .. list-table:: Simulation results on the router RTL
    :header-rows: 1
@@ -389,13 +496,13 @@ traffic falls back to escape near saturation.
      - 2,000 packets, also with 20% and 30% express packets
    * - ``small_saturation``
      - pass
-     - 0.299 flit/node/cycle accepted with adaptive tables
+     - 0.314 flit/node/cycle accepted with adaptive tables
    * - ``small_saturation_escape``
      - reported
      - 0.245 flit/node/cycle accepted with escape-only tables
    * - ``small_express``
      - pass
-     - 20,284 express packets in 20,000 cycles, worst margin to 3h+16 of 7
+     - 20,288 express packets in 20,000 cycles, worst margin to 3h+16 of 7
        cycles
 
 The small-configuration figures show how the tests behave, but the targets

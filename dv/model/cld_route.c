@@ -11,6 +11,7 @@ static int built;
 static int adaptive_tables;
 static int root;
 static int extra_turns;
+static int refined_moves;
 static int label[CLD_MAX_NODES];
 static int escape[CLD_MAX_NODES][CLD_MAX_NODES];
 static int route_len[CLD_MAX_NODES][CLD_MAX_NODES];
@@ -345,6 +346,170 @@ static int rebalance(double limit) {
   return 1;
 }
 
+/*
+ * Refine the escape routes one next hop at a time. Each step takes the busiest
+ * link and moves one router's route towards one destination off it, where the
+ * new route is no longer than the old one or at most REFINE_SLACK hops longer
+ * than the shortest, every link on it stays below the old peak, and the
+ * dependency graph over all router pairs stays acyclic.
+ */
+#define REFINE_SLACK 2
+#define REFINE_STEPS 4000
+
+static int dependency_count[CLD_NUM_CHANNELS][CLD_NUM_CHANNELS];
+
+/* Walk the escape route of every pair and count its dependencies */
+static void count_dependencies(void) {
+  memset(dependency_count, 0, sizeof dependency_count);
+  for (int n = 0; n < nodes(); n++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      int m;
+      if (n == dest || !cld_model_node_live(n) || !cld_model_node_live(dest)) continue;
+      m = live_neighbour(n, escape[n][dest]);
+      if (m == dest) continue;
+      dependency_count[channel(n, escape[n][dest])][channel(m, escape[m][dest])]++;
+    }
+  }
+}
+
+static int channel_reaches(int from, int target) {
+  static unsigned char seen[CLD_NUM_CHANNELS];
+  int stack[CLD_NUM_CHANNELS];
+  int depth = 0;
+  int channels = nodes() * CLD_NUM_DIRS;
+  memset(seen, 0, sizeof seen);
+  stack[depth++] = from;
+  seen[from] = 1;
+  while (depth > 0) {
+    int c = stack[--depth];
+    if (c == target) return 1;
+    for (int t = 0; t < channels; t++) {
+      if (dependency_count[c][t] && !seen[t]) {
+        seen[t] = 1;
+        stack[depth++] = t;
+      }
+    }
+  }
+  return 0;
+}
+
+/* Change or restore the dependencies of router n towards dest */
+static void move_dependencies(int n, int dest, int port, int sign) {
+  int m = live_neighbour(n, port);
+  for (int d = 0; d < CLD_NUM_DIRS; d++) {
+    int p = live_neighbour(n, d);
+    if (p < 0 || p == dest || escape[p][dest] != (d + 2) % CLD_NUM_DIRS) continue;
+    dependency_count[channel(p, escape[p][dest])][channel(n, port)] += sign;
+  }
+  if (m != dest) dependency_count[channel(n, port)][channel(m, escape[m][dest])] += sign;
+}
+
+static int refine_routes(void) {
+  int moves = 0;
+  count_dependencies();
+  for (int step = 0; step < REFINE_STEPS; step++) {
+    double peak = measure_load();
+    int peak_node = -1, peak_dir = -1;
+    int best_n = -1, best_dest = -1, best_port = -1;
+    double best_value = 0;
+    for (int n = 0; n < nodes(); n++)
+      for (int d = 0; d < CLD_NUM_DIRS; d++)
+        if (pair_load[n][d] == peak && peak_node < 0) {
+          peak_node = n;
+          peak_dir = d;
+        }
+    if (peak_node < 0 || peak == 0) break;
+
+    /* Try every router whose route crosses the peak link */
+    for (int dest = 0; dest < nodes(); dest++) {
+      double through[CLD_MAX_NODES];
+      if (!cld_model_node_live(dest)) continue;
+      memset(through, 0, sizeof through);
+      for (int s = 0; s < nodes(); s++) {
+        int hop = s;
+        if (!cld_model_node_live(s)) continue;
+        for (int k = 0; k < nodes() && hop != dest; k++) {
+          through[hop] += 1;
+          hop = live_neighbour(hop, escape[hop][dest]);
+        }
+      }
+      if (through[peak_node] == 0 || escape[peak_node][dest] != peak_dir) continue;
+      for (int n = 0; n < nodes(); n++) {
+        int on_peak = 0, hop = n;
+        if (n == dest || through[n] == 0) continue;
+        for (int k = 0; k < nodes() && hop != dest; k++) {
+          if (hop == peak_node) on_peak = 1;
+          hop = live_neighbour(hop, escape[hop][dest]);
+        }
+        if (!on_peak) continue;
+        for (int port = 0; port < CLD_NUM_DIRS; port++) {
+          int m = live_neighbour(n, port);
+          int length = 1, fits = 1, passes_peak = 0;
+          double value = 0;
+          if (m < 0 || port == escape[n][dest]) continue;
+
+          /* The new route must avoid n, stay short and stay below the peak */
+          hop = m;
+          for (int k = 0; k < nodes() && hop != dest && fits; k++) {
+            int next = escape[hop][dest];
+            if (hop == n) fits = 0;
+            if (hop == peak_node) passes_peak = 1;
+            if (pair_load[hop][next] + through[n] >= peak) fits = 0;
+            hop = live_neighbour(hop, next);
+            length++;
+          }
+          if (!fits || passes_peak || hop != dest) continue;
+          if (pair_load[n][port] + through[n] >= peak) continue;
+          if (length > route_len[n][dest] && length > cld_model_shortest(n, dest) + REFINE_SLACK)
+            continue;
+          value = pair_load[n][port] + through[n] + 0.5 * length;
+          if (best_n >= 0 && value >= best_value) continue;
+
+          /* Keep the dependency graph acyclic */
+          move_dependencies(n, dest, escape[n][dest], -1);
+          {
+            int old = escape[n][dest];
+            int acyclic = 1;
+            escape[n][dest] = port;
+            move_dependencies(n, dest, port, 1);
+            for (int d = 0; d < CLD_NUM_DIRS && acyclic; d++) {
+              int p = live_neighbour(n, d);
+              if (p < 0 || p == dest || escape[p][dest] != (d + 2) % CLD_NUM_DIRS) continue;
+              if (channel_reaches(channel(n, port), channel(p, escape[p][dest]))) acyclic = 0;
+            }
+            if (acyclic && m != dest && channel_reaches(channel(m, escape[m][dest]), channel(n, port)))
+              acyclic = 0;
+            move_dependencies(n, dest, port, -1);
+            escape[n][dest] = old;
+            move_dependencies(n, dest, old, 1);
+            if (!acyclic) continue;
+          }
+          best_n = n;
+          best_dest = dest;
+          best_port = port;
+          best_value = value;
+        }
+      }
+    }
+    if (best_n < 0) break;
+
+    /* Apply the best move and refresh the route lengths towards its destination */
+    move_dependencies(best_n, best_dest, escape[best_n][best_dest], -1);
+    escape[best_n][best_dest] = best_port;
+    move_dependencies(best_n, best_dest, best_port, 1);
+    for (int n = 0; n < nodes(); n++) {
+      int hop = n, length = 0;
+      if (!cld_model_node_live(n)) continue;
+      for (; length < nodes() && hop != best_dest; length++)
+        hop = live_neighbour(hop, escape[hop][best_dest]);
+      route_len[n][best_dest] = length;
+    }
+    moves++;
+  }
+  measure_load();
+  return moves;
+}
+
 /* Add the routers a class can reach towards dest from one source */
 static void close_over(int cls, int source, int dest) {
   int stack[CLD_MAX_NODES];
@@ -395,6 +560,7 @@ int cld_model_build(int adaptive) {
   root = best_root;
   extra_turns = rebalance(best_load);
   if (!extra_turns) build_escape(root, &best_hops);
+  refined_moves = refine_routes();
 
   /* Mark routers on a shortest path of some flow */
   memset(on_path, 0, sizeof on_path);
@@ -722,8 +888,9 @@ void cld_model_report(void) {
   printf("cld_model: %dx%d mesh, %d tiles, %d access points, %d flows, %s tables\n", mesh_x,
          cld_model_mesh_y(), cld_model_num_tiles(), cld_model_num_aps(), cld_model_graph_size(),
          adaptive_tables ? "adaptive" : "escape-only");
-  printf("cld_model: escape routes up*/down* from root (%d,%d)%s\n", root % mesh_x, root / mesh_x,
-         extra_turns ? ", rebalanced with extra turns" : "");
+  printf("cld_model: escape routes up*/down* from root (%d,%d)%s, %d next hops moved off peak links\n",
+         root % mesh_x, root / mesh_x, extra_turns ? ", rebalanced with extra turns" : "",
+         refined_moves);
   printf("cld_model: mean escape route %.3f hops, mean shortest %.3f hops\n",
          pairs ? (double)hops / pairs : 0.0, pairs ? (double)shortest / pairs : 0.0);
   printf("cld_model: degree of adaptiveness %.3f, mask ports dropped %d\n", cld_model_adaptiveness(),
