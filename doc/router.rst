@@ -386,10 +386,13 @@ the configuration block ANDs it over all nodes.
 Reset
 -----
 
-Reset clears every register of the router: the input and output registers,
-the buffers' pointers, the VC states, the credit counters (to 4), the
-arbiters and the tables. A router that leaves reset therefore routes nothing
-until its tables are written. The whole mesh shares one reset, and the
+Reset clears the control state of the router: the valid, VC, head and tail
+fields of the input and output registers, the crossbar selects, the buffers'
+pointers, the VC states, the credit counters (to 4), the arbiters and the
+tables. The other fields of those registers, the switch input registers and
+the VC buffer entries are not reset, because they are read only together with
+a valid bit, a select or a buffer level that is. A router that leaves reset therefore routes nothing until its tables are
+written. The whole mesh shares one reset, and the
 network interfaces are reset with it, so credits on both ends of every link
 start full together.
 
