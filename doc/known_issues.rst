@@ -33,8 +33,9 @@ Targets not yet measured
 
 - Zero-load latency on the default tables is measured outside CI only
   (``make measure``, ``mesh_default/zero_load``: all 4,648 routes within
-  3h+4), because the 8x8 mesh testbench takes about 16 minutes to build. The
-  other 8x8 mesh tests in ``dv/mesh_default`` (random traffic, the R1 ring,
+  3h+4), because the 8x8 mesh testbench takes about 16 minutes to build.
+  That run predates the escape-load balancing of the table builder and has
+  not been repeated on the current default tables. The other 8x8 mesh tests in ``dv/mesh_default`` (random traffic, the R1 ring,
   application-specific tables) have not been run.
 - Saturation throughput of 0.28 flit per node per cycle with adaptive tables:
   measured on the small configuration only (``mesh/small_saturation``). The
