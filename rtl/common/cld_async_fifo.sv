@@ -134,7 +134,7 @@ module cld_async_fifo #(
   );
 
   // Write side handshake
-  // A side leaving reset requests a clear and holds the request until the other side
+  // A side in reset raises a clear request and holds it until the other side
   // acknowledges, so even a reset shorter than a cycle of the other clock is seen.
   always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
@@ -162,7 +162,7 @@ module cld_async_fifo #(
 
   // Clear the pointers only in the handshake, never by the reset itself. An asynchronous
   // clear would move the Gray code under the other side's synchronizer while that side is
-  // still open, and it would read entries that were never written.
+  // still open, so the read side could take entries that were never written.
   always_ff @(posedge wr_clk_i) begin
     if (wr_clear) begin
       wr_ptr_q      <= '0;
