@@ -9,11 +9,6 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-- ``router/patience_held`` expects a head whose adaptive VC is held to wait
-  out the escape patience before it falls back, as the architecture's first
-  plan had it. The router specification now sends such a head to escape at
-  once (the fix of finding S2), so the test's expected value must follow the
-  specification. The design is not at fault.
 - ``top_small/bursts`` stops in the testbench with a null object reference in
   its burst generator (``make_ax``) before any burst is sent. The testbench
   must be fixed. Every burst type and size is still covered at unit level by
@@ -31,8 +26,9 @@ Targets not yet measured
 
 - Zero-load latency on the default tables is measured outside CI only
   (``make measure``, ``mesh_default/zero_load``: all 4,648 routes within
-  3h+4), because the 8x8 mesh testbench takes about 16 minutes to build. The
-  other 8x8 mesh tests in ``dv/mesh_default`` (random traffic, the R1 ring,
+  3h+4), because the 8x8 mesh testbench takes about 16 minutes to build.
+  That run predates the escape-load balancing of the table builder and has
+  not been repeated on the current default tables. The other 8x8 mesh tests in ``dv/mesh_default`` (random traffic, the R1 ring,
   application-specific tables) have not been run.
 - Saturation throughput of 0.28 flit per node per cycle with adaptive tables:
   measured on the small configuration only (``mesh/small_saturation``). The
@@ -67,15 +63,18 @@ Weaknesses
   takes about 4.5 minutes and 4 GiB, the elaboration check about 16 minutes
   and 5 GiB, and each testbench with a mesh of routers several minutes to
   build.
-- The default escape tables built by the C model are unbalanced across the
-  cut between rows 3 and 4 (busiest escape link 5.62 against an even share of
-  2.85 for uniform traffic), which bounds escape-only throughput near 0.18
-  flit per node per cycle and puts the adaptive 0.28 target at risk.
+- The default escape tables built by the C model load the busiest escape
+  link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
+  between rows 3 and 4. This bounds escape-only throughput at 0.266 flit per
+  node per cycle, below the adaptive target of 0.28, so that target depends
+  on how little traffic falls back to escape. The 8x8 mesh tests
+  (``dv/mesh_default``) have not been run on these tables.
 - The router requests escape at once when no adaptive VC is grantable, which
   is the fix for finding S2. On router-to-router links the escape patience
   then acts only when an adaptive VC is grantable but the head lost
   allocation, so more traffic takes escape near saturation than finding R7
   assumed.
-- Asynchronous FIFO outputs drop asynchronously when the other side enters
-  reset, so a transfer on that clock edge can be half taken on the side that
-  is not in reset.
+- The clear handshake of the asynchronous FIFO is tested in RTL simulation
+  only (``common_units/async_*``), where a synchronizer never goes
+  metastable. The close bound of three edges and the tolerance of one cycle
+  of skew between the handshake bits rest on review, not on a test.
