@@ -83,6 +83,12 @@ Weaknesses
   then acts only when an adaptive VC is grantable but the head lost
   allocation, so more traffic takes escape near saturation than finding R7
   assumed.
+- The reorder-buffer case ``rob_list_same_cycle`` reaches an append and a
+  pop of a one-entry list in the same cycle only through a fixed wait after
+  the answer, so a change in the read engine's latency would make it miss
+  that cycle without failing. The random tests of ``dv/rob`` reach it 3
+  times on the slot lists and 25 times on the entry lists, a count taken once
+  by hand with a display on a copy of the list module.
 - Asynchronous FIFO outputs drop asynchronously when the other side enters
   reset, so a transfer on that clock edge can be half taken on the side that
   is not in reset.
