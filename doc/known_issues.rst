@@ -78,3 +78,9 @@ Weaknesses
   only (``common_units/async_*``), where a synchronizer never goes
   metastable. The close bound of three edges and the tolerance of one cycle
   of skew between the handshake bits rest on review, not on a test.
+- The reorder-buffer case ``rob_list_same_cycle`` reaches an append and a
+  pop of a one-entry list in the same cycle only through a fixed wait after
+  the answer, so a change in the read engine's latency would make it miss
+  that cycle without failing. The random tests of ``dv/rob`` reach it 3
+  times on the slot lists and 25 times on the entry lists, a count taken once
+  by hand with a display on a copy of the list module.
