@@ -8,7 +8,7 @@ FILELIST ?= rtl/$(TOP).f
 TESTBENCHES ?= $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
-.PHONY: all lint test elab measure mutants model synth clean
+.PHONY: all lint test elab measure mutants model synth place clean
 
 all: lint test elab
 
@@ -40,19 +40,30 @@ model:
 	BUILD_ROOT=$(BUILD) dv/murphi/run.sh
 
 # Synthesize one block with the OpenROAD flow on ASAP7 and time it at the slow corner
+# (cld_router, cld_ni_axi_init, cld_ni_axi_targ, cld_region_wrap, cld_cfg or a wrapper in syn/)
 SYNTH_DESIGN ?= cld_router
 SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)
+SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/$(SYNTH_DESIGN)/base
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  CLD_ROOT=$(CURDIR) DESIGN_NAME=$(SYNTH_DESIGN) WORK_HOME=$(SYNTH_WORK)
+  CLD_ROOT=$(CURDIR) DESIGN_NAME=$(SYNTH_DESIGN) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS)
+STA = CLD_ROOT=$(CURDIR) CLD_TOP=$(SYNTH_DESIGN) \
+  CLD_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+  openroad -no_init -exit syn/sta.tcl
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	$(ORFS) synth
-	CLD_ROOT=$(CURDIR) CLD_TOP=$(SYNTH_DESIGN) \
-	  CLD_NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_DESIGN)/base/1_2_yosys.v \
-	  CLD_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  sta -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_wc.rpt
-	@grep -E "^(wns|tns)" $(SYNTH_WORK)/timing_wc.rpt
+	set -o pipefail; CLD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v $(STA) | tee $(SYNTH_WORK)/timing_wc.rpt
+	@grep -E "^(wns|tns|cells|Design area)" $(SYNTH_WORK)/timing_wc.rpt
+
+# Place one block and time it at the slow corner with estimated wire parasitics
+place:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)
+	$(ORFS) place
+	set -o pipefail; CLD_ODB=$(SYNTH_RESULTS)/3_place.odb CLD_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
+	  $(STA) | tee $(SYNTH_WORK)/timing_place_wc.rpt
+	@grep -E "^(wns|tns|cells|Design area)" $(SYNTH_WORK)/timing_place_wc.rpt
 
 # Run the mutant table rows of the units enabled in CI
 mutants:

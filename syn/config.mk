@@ -3,11 +3,17 @@
 export PLATFORM = asap7
 export DESIGN_NAME ?= cld_router
 export DESIGN_NICKNAME = $(DESIGN_NAME)
-export VERILOG_FILES = $(addprefix $(CLD_ROOT)/,$(shell grep -v '^-f' $(CLD_ROOT)/syn/$(DESIGN_NAME).f))
+export VERILOG_FILES = $(addprefix $(CLD_ROOT)/,$(shell cat $(CLD_ROOT)/rtl/router.f; \
+  grep -v '^-f' $(CLD_ROOT)/rtl/cld_noc_mem.f) syn/cld_syn_wrappers.sv)
 export SDC_FILE = $(CLD_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+
+# Map the reorder buffer banks to the RAM macro
+export VERILOG_DEFINES = -DCLD_ASAP7_MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 
 # Slow corner for setup, fast corner for hold
 export CORNER = WC

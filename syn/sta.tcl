@@ -1,12 +1,29 @@
-# Slow-corner timing of a synthesized Caldera-NoC block
+# Slow-corner timing of a Caldera-NoC block
 
 foreach lib $::env(CLD_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(CLD_NETLIST)
-link_design $::env(CLD_TOP)
-read_sdc $::env(CLD_ROOT)/syn/constraints.sdc
 
-report_checks -path_delay max -group_path_count 3
+# Load the placed block with estimated wires, or the synthesized netlist
+if {[info exists ::env(CLD_ODB)]} {
+  puts "sta: placed database $::env(CLD_ODB)"
+  read_db $::env(CLD_ODB)
+  read_sdc $::env(CLD_ROOT)/syn/constraints.sdc
+  source $::env(CLD_RC)
+  estimate_parasitics -placement
+} else {
+  puts "sta: netlist $::env(CLD_NETLIST)"
+  read_verilog $::env(CLD_NETLIST)
+  link_design $::env(CLD_TOP)
+  read_sdc $::env(CLD_ROOT)/syn/constraints.sdc
+
+  # Skip recovery and removal checks before placement, because the reset nets are not buffered yet
+  set sta_recovery_removal_checks_enabled 0
+}
+
+# Report the worst paths and the size
+report_checks -path_delay max -group_path_count 3 -fields {fanout}
 report_wns
 report_tns
+report_design_area
+puts "cells [llength [get_cells *]]"

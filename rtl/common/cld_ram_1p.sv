@@ -20,6 +20,10 @@ module cld_ram_1p #(
 
   if (UseMacro) begin : gen_macro
 `ifdef CLD_ASAP7_MACROS
+    logic [WIDTH-1:0] macro_rdata;
+    logic [WIDTH-1:0] held_q;
+    logic read_q;
+
     // The macro has no write mask, so whole words are written
     fakeram7_64x256 u_macro (
         .clk    (clk_i),
@@ -27,8 +31,20 @@ module cld_ram_1p #(
         .we_in  (we_i),
         .addr_in(addr_i),
         .wd_in  (wdata_i),
-        .rd_out (rdata_o)
+        .rd_out (macro_rdata)
     );
+
+    // Hold the last read word
+    // The macro defines its output only in the cycle after a read, while this wrapper keeps
+    // read data until the next read. The flag needs no reset because it follows the request.
+    always_ff @(posedge clk_i) begin
+      read_q <= req_i && !we_i;
+      if (read_q) begin
+        held_q <= macro_rdata;
+      end
+    end
+
+    assign rdata_o = read_q ? macro_rdata : held_q;
 `endif
   end else begin : gen_model
     logic [WIDTH-1:0] memory_q[WORDS];
