@@ -46,15 +46,15 @@ SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)
 SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/$(SYNTH_DESIGN)/base
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   CLD_ROOT=$(CURDIR) DESIGN_NAME=$(SYNTH_DESIGN) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS)
-STA = CLD_ROOT=$(CURDIR) CLD_TOP=$(SYNTH_DESIGN) \
-  CLD_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-  openroad -no_init -exit syn/sta.tcl
+STA_ENV = CLD_ROOT=$(CURDIR) CLD_TOP=$(SYNTH_DESIGN) \
+  CLD_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	$(ORFS) synth
-	set -o pipefail; CLD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v $(STA) | tee $(SYNTH_WORK)/timing_wc.rpt
-	@grep -E "^(wns|tns|cells|Design area)" $(SYNTH_WORK)/timing_wc.rpt
+	set -o pipefail; CLD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v $(STA_ENV) \
+	  sta -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_wc.rpt
+	@grep -E "^(wns|tns|cells)" $(SYNTH_WORK)/timing_wc.rpt
 
 # Place one block and time it at the slow corner with estimated wire parasitics
 place:
@@ -62,8 +62,8 @@ place:
 	@mkdir -p $(SYNTH_WORK)
 	$(ORFS) place
 	set -o pipefail; CLD_ODB=$(SYNTH_RESULTS)/3_place.odb CLD_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
-	  $(STA) | tee $(SYNTH_WORK)/timing_place_wc.rpt
-	@grep -E "^(wns|tns|cells|Design area)" $(SYNTH_WORK)/timing_place_wc.rpt
+	  $(STA_ENV) openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_place_wc.rpt
+	@grep -E "^(wns|tns|cells)" $(SYNTH_WORK)/timing_place_wc.rpt
 
 # Run the mutant table rows of the units enabled in CI
 mutants:

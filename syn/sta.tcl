@@ -25,5 +25,9 @@ if {[info exists ::env(CLD_ODB)]} {
 report_checks -path_delay max -group_path_count 3 -fields {fanout}
 report_wns
 report_tns
-report_design_area
-puts "cells [llength [get_cells *]]"
+set cells [get_cells *]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+}
+puts [format "cells %d area %.0f um2" [llength $cells] $area]
