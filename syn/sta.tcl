@@ -21,10 +21,23 @@ if {[info exists ::env(CLD_ODB)]} {
   set sta_recovery_removal_checks_enabled 0
 }
 
+# Report missing constraints
+check_setup -verbose
+
 # Report the worst paths and the size
 report_checks -path_delay max -group_path_count 3 -fields {fanout}
 report_wns
 report_tns
+
+# Report the RAM macro paths
+set macros [get_cells -quiet -hierarchical *u_macro*]
+if {[llength $macros] > 0} {
+  report_checks -path_delay max -from $macros -format end
+  report_checks -path_delay max -format end \
+    -to [get_pins -of_objects $macros -filter "direction == input"]
+}
+
+# Count the cells and their area
 set cells [get_cells *]
 set area 0.0
 foreach cell $cells {
