@@ -10,6 +10,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Build the region's target interfaces once, because they differ only in their straps
+ifeq ($(DESIGN_NAME),cld_region_wrap)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # Map the reorder buffer banks to the RAM macro
 export VERILOG_DEFINES = -DCLD_ASAP7_MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef

@@ -38,9 +38,13 @@ if {[llength $macros] > 0} {
 }
 
 # Count the cells and their area
-set cells [get_cells *]
+set cells 0
 set area 0.0
-foreach cell $cells {
-  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+foreach cell [get_cells -hierarchical *] {
+  set lib_cell [get_lib_cells -quiet -of_objects $cell]
+  if {[llength $lib_cell] > 0} {
+    incr cells
+    set area [expr {$area + [get_property $lib_cell area]}]
+  }
 }
-puts [format "cells %d area %.0f um2" [llength $cells] $area]
+puts [format "cells %d area %.0f um2" $cells $area]
