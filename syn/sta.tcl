@@ -41,10 +41,9 @@ if {[llength $macros] > 0} {
 set cells 0
 set area 0.0
 foreach cell [get_cells -hierarchical *] {
-  set lib_cell [get_lib_cells -quiet -of_objects $cell]
-  if {[llength $lib_cell] > 0} {
+  if {![get_property $cell is_hierarchical]} {
     incr cells
-    set area [expr {$area + [get_property $lib_cell area]}]
+    set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
   }
 }
 puts [format "cells %d area %.0f um2" $cells $area]
