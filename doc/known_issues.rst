@@ -51,10 +51,24 @@ Targets not yet measured
   build (``dv/top``, ``make measure``) has not been run, and neither have the
   other 8x8 top-level tests in that list (smoke, west-edge detour, access-point
   spread).
-- Router timing has been checked on the synthesized netlist only (``make
-  synth``: worst setup slack +155 ps at 2,083 ps, slow corner, no wires).
-  Hold, the fast corner and the other units have not been timed, and place
-  and route has not been run.
+- The placed router misses the 2,083 ps network clock by 136 ps at the slow
+  corner (``make place SYNTH_DESIGN=cld_syn_router_narrow``). The failing
+  paths run from a VC buffer read pointer through switch allocation and the
+  next router's table read, and end at the route field of the switch input
+  register. The router was placed with a 64-bit payload from the same RTL,
+  because the full 256-bit router does not place in reasonable time, so the
+  full-size slack will be worse.
+- Block timing covers setup at the slow corner only. Hold, the fast corner,
+  routing and the gate-level test have not been run. The synthesized units
+  meet their clocks without wires (figures in the README).
+- The clock crossings of ``cld_ni_axi_init`` are declared asynchronous, so no
+  maximum-delay limit keeps the bits of a Gray-coded pointer within one
+  period of each other. That skew must be checked after routing.
+- In synthesis the RAM wrapper holds each macro's read data in a 256-bit
+  register, because the ASAP7 macro defines its output only in the cycle
+  after a read. The reorder buffer uses read data only in that cycle, so the
+  1,024 hold flops of each initiator could go if the wrapper's rule were
+  relaxed to match the macro.
 
 Features not yet built
 ----------------------
