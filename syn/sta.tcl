@@ -38,12 +38,14 @@ if {[llength $macros] > 0} {
 }
 
 # Count the cells and their area
+# Tap and other physical-only cells have no timing model and are left out.
 set cells 0
 set area 0.0
 foreach cell [get_cells -hierarchical *] {
-  if {![get_property $cell is_hierarchical]} {
+  set lib_cell [get_lib_cells -quiet -of_objects $cell]
+  if {![get_property $cell is_hierarchical] && $lib_cell ne "NULL" && $lib_cell ne ""} {
     incr cells
-    set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+    set area [expr {$area + [get_property $lib_cell area]}]
   }
 }
 puts [format "cells %d area %.0f um2" $cells $area]
