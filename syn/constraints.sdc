@@ -1,5 +1,6 @@
 # Caldera-NoC block constraints (ASAP7 times in ps)
 
+# The flow takes its mapping target from the line that sets clk_period.
 set clk_period 2083
 set tile_period 1667
 
