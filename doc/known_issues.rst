@@ -57,7 +57,8 @@ Targets not yet measured
   next router's table read, and end at the route field of the switch input
   register. The router was placed with a 64-bit payload from the same RTL,
   because the full 256-bit router does not place in reasonable time, so the
-  full-size slack will be worse.
+  full-size slack will be worse. The flow's timing repair after placement,
+  run by hand, stalls at -83 ps, so the fix must be made in the RTL.
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
   routing and the gate-level test have not been run. The synthesized units
   meet their clocks without wires (figures in the README).
