@@ -10,7 +10,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Build the region's target interfaces once, because they differ only in their straps
+# Map the region's target interfaces one module at a time, because a flat run of all
+# eight takes too long
 ifeq ($(DESIGN_NAME),cld_region_wrap)
 export SYNTH_HIERARCHICAL = 1
 endif
