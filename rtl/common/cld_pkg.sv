@@ -435,7 +435,7 @@ package cld_pkg;
     logic [BlockBytes-1:0] keep;
     logic [1:0] word_last;
     logic frame_last;
-    logic abort;
+    logic frame_abort;
     logic [StreamWindowWidth-1:0] credits;
     logic [StreamSeqWidth-1:0] seq;
     logic express;

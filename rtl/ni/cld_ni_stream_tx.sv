@@ -1,0 +1,502 @@
+// Stream transmit path and injection
+
+module cld_ni_stream_tx
+  import cld_pkg::*;
+#(
+    parameter cld_cfg_t CFG = CldDefaultCfg,
+    parameter type flit_t = cld_flit_t,
+    parameter type credit_t = cld_credit_t,
+    localparam int unsigned Flows = StreamFlows,
+    localparam int unsigned FlowIndexWidth = $clog2(StreamFlows)
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input cld_node_t node_id_i,
+    input cld_port_t port_i,
+
+    // Words from the endpoint side
+    input  cld_stream_word_t word_i,
+    input  logic             valid_i,
+    output logic             ready_o,
+    input  logic             side_reset_i,
+
+    // Settings
+    input  logic                                             drain_i,
+    input  logic                                             express_enable_i,
+    input  logic          [      7:0]                        bucket_rate_i,
+    input  logic          [      3:0]                        bucket_depth_i,
+    input  cld_endpoint_t [Flows-1:0]                        flow_dst_i,
+    input  logic          [Flows-1:0]                        flow_express_i,
+    input  logic          [Flows-1:0][StreamWindowWidth-1:0] flow_window_i,
+    input  logic          [Flows-1:0]                        flow_load_i,
+    output logic          [Flows-1:0][   StreamSeqWidth-1:0] flow_seq_o,
+
+    // Window credits returned by receivers
+    input logic                                  return_valid_i,
+    input cld_endpoint_t                         return_src_i,
+    input logic          [StreamWindowWidth-1:0] return_count_i,
+
+    // Credit packets of the receive side
+    input  logic               credit_packet_valid_i,
+    input  cld_stream_header_t credit_packet_i,
+    output logic               credit_packet_taken_o,
+
+    // Local link
+    input  logic    [MaxNodes-1:0] dest_valid_i,
+    output flit_t                  flit_o,
+    input  credit_t                link_credit_i,
+
+    // Status
+    output logic         frame_discard_o,
+    output cld_unroute_t unroute_o,
+    output logic         idle_o
+);
+
+  localparam int unsigned Buffers = 2;
+  localparam int unsigned Ports = 2 ** PortWidth;
+  localparam int unsigned WordIndexWidth = $clog2(WordsPerBlock);
+  localparam int unsigned DataWidth = WordBytes * 8;
+  localparam int unsigned Lanes = 3;
+  localparam int unsigned LaneData = 0;
+  localparam int unsigned LaneExpress = 1;
+  localparam int unsigned LaneCredit = 2;
+  localparam logic [CreditWidth-1:0] FullCredits = CreditWidth'(VcDepth);
+
+  typedef logic [FlowIndexWidth-1:0] flow_t;
+  typedef logic [WordIndexWidth-1:0] word_t;
+  typedef logic [StreamWindowWidth-1:0] window_t;
+
+  typedef struct packed {
+    flow_t flow;
+    word_t word_last;
+    logic frame_last;
+    logic frame_abort;
+  } packet_t;
+
+  // Endpoints that exist: a live node's local port and its access points
+  function automatic logic [MaxNodes-1:0][Ports-1:0] endpoint_table();
+    logic [MaxNodes-1:0][Ports-1:0] table_value;
+    logic [NumPorts-1:0]            region;
+    table_value = '0;
+    for (int n = 0; n < num_nodes(CFG); n++) begin
+      if (node_live(CFG, n)) begin
+        region = port_region(CFG, n);
+        table_value[n][PortLocal] = 1'b1;
+        for (int d = 0; d < NumDirs; d++) begin
+          table_value[n][d] = region[d];
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [MaxNodes-1:0][Ports-1:0] EndpointTable = endpoint_table();
+
+  // Input register
+  logic                                                                in_valid_q;
+  // The error mark has no meaning on transmit.
+  // verilator lint_off UNUSEDSIGNAL
+  cld_stream_word_t                                                    in_word_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                                in_take;
+
+  // Destination check
+  logic                                                                lookup_hit;
+  flow_t                                                               lookup_flow;
+  logic                                                                route_ok;
+  logic                                                                frame_open_q;
+  logic                                                                frame_bad_q;
+  flow_t                                                               frame_flow_q;
+  logic                                                                word_bad;
+  flow_t                                                               word_flow;
+  cld_unroute_t                                                        unroute_q;
+  logic                                                                discard_q;
+
+  // Packet buffers
+  logic               [Buffers-1:0]                                    buf_full_q;
+  packet_t            [Buffers-1:0]                                    buf_packet_q;
+  logic               [Buffers-1:0][ WordsPerBlock-1:0][DataWidth-1:0] buf_data_q;
+  logic               [Buffers-1:0][ WordsPerBlock-1:0][WordBytes-1:0] buf_keep_q;
+  logic                                                                fill_q;
+  word_t                                                               fill_word_q;
+  logic                                                                fill_write;
+  logic                                                                fill_close;
+  logic                                                                cut_close;
+  logic                                                                abort_pending_q;
+  flow_t                                                               abort_flow_q;
+  logic                                                                abort_queue;
+
+  // Flow contexts
+  window_t            [  Flows-1:0]                                    flow_credits_q;
+  logic               [  Flows-1:0][StreamSeqWidth-1:0]                flow_seq_q;
+  logic                                                                return_hit;
+  flow_t                                                               return_flow;
+
+  // Injection
+  logic                                                                send_buf_q;
+  packet_t                                                             head_packet;
+  logic                                                                active_q;
+  logic                                                                active_express_q;
+  word_t                                                               send_word_q;
+  logic                                                                start_express;
+  logic                                                                start_can;
+  logic                                                                word_can;
+  logic                                                                data_express;
+  logic                                                                data_can;
+  logic                                                                data_tail;
+  logic                                                                start;
+  cld_stream_header_t                                                  header;
+  logic               [  Lanes-1:0][   CreditWidth-1:0]                vc_credits_q;
+  cld_vc_t            [  Lanes-1:0]                                    lane_vc;
+  logic               [  Lanes-1:0]                                    lane_return;
+  logic               [  Lanes-1:0]                                    lane_send;
+  logic                                                                bucket_ready;
+  logic                                                                send_data;
+  logic                                                                send_credit;
+  flit_t                                                               flit_q;
+
+  assign lane_vc[LaneData] = VcReqAdaptive;
+  assign lane_vc[LaneExpress] = VcReqExpress;
+  assign lane_vc[LaneCredit] = VcRspAdaptive;
+
+  // Take words into the input register
+  // Words stop while the endpoint side is in reset, and a word caught in the register is
+  // dropped with the rest of its frame.
+  assign ready_o = (!in_valid_q || in_take) && !side_reset_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_word_q  <= '0;
+    end else if (side_reset_i) begin
+      in_valid_q <= 1'b0;
+    end else if (ready_o) begin
+      in_valid_q <= valid_i;
+      if (valid_i) begin
+        in_word_q <= word_i;
+      end
+    end
+  end
+
+  // Find the frame's context
+  always_comb begin
+    lookup_hit  = 1'b0;
+    lookup_flow = '0;
+    for (int f = Flows - 1; f >= 0; f--) begin
+      if (flow_window_i[f] != '0 && flow_dst_i[f] == in_word_q.peer) begin
+        lookup_hit  = 1'b1;
+        lookup_flow = flow_t'(f);
+      end
+    end
+  end
+
+  // Check the destination
+  assign route_ok = EndpointTable[in_word_q.peer.node][in_word_q.peer.port] &&
+      dest_valid_i[in_word_q.peer.node];
+  assign word_bad = frame_open_q ? frame_bad_q : !(route_ok && lookup_hit);
+  assign word_flow = frame_open_q ? frame_flow_q : lookup_flow;
+
+  // Move one word on
+  // A discarded word needs no buffer. Words wait while an frame_abort waits for a buffer.
+  assign in_take = in_valid_q && !side_reset_i && !abort_pending_q &&
+      (word_bad || !buf_full_q[fill_q]);
+  assign fill_write = in_take && !word_bad;
+  assign fill_close = fill_write && (in_word_q.last || fill_word_q == word_t'(WordsPerBlock - 1));
+
+  // Cut an open frame on endpoint reset
+  assign cut_close = side_reset_i && frame_open_q && !frame_bad_q && (fill_word_q != '0);
+  assign abort_queue = abort_pending_q && !buf_full_q[fill_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_open_q <= 1'b0;
+      frame_bad_q <= 1'b0;
+      frame_flow_q <= '0;
+      abort_pending_q <= 1'b0;
+      abort_flow_q <= '0;
+    end else begin
+      if (in_take) begin
+        if (!frame_open_q) begin
+          frame_bad_q  <= word_bad;
+          frame_flow_q <= lookup_flow;
+        end
+        frame_open_q <= !in_word_q.last;
+      end
+      if (abort_queue) begin
+        abort_pending_q <= 1'b0;
+      end
+      if (side_reset_i && frame_open_q) begin
+        frame_open_q <= 1'b0;
+        if (!frame_bad_q) begin
+          abort_pending_q <= 1'b1;
+          abort_flow_q <= frame_flow_q;
+        end
+      end
+    end
+  end
+
+  // Report a discarded frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unroute_q <= '0;
+      discard_q <= 1'b0;
+    end else begin
+      unroute_q <= '0;
+      discard_q <= 1'b0;
+      if (in_take && !frame_open_q && word_bad) begin
+        unroute_q <= '{valid: 1'b1, node: node_id_i, dst: in_word_q.peer};
+        discard_q <= 1'b1;
+      end
+    end
+  end
+
+  assign unroute_o = unroute_q;
+  assign frame_discard_o = discard_q;
+
+  // Fill the packet buffers in turn
+  always_ff @(posedge clk_i) begin
+    if (fill_write) begin
+      buf_data_q[fill_q][fill_word_q] <= in_word_q.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_full_q <= '0;
+      buf_packet_q <= '0;
+      buf_keep_q <= '0;
+      fill_q <= 1'b0;
+      fill_word_q <= '0;
+    end else begin
+      if (fill_write) begin
+        buf_keep_q[fill_q][fill_word_q] <= in_word_q.keep;
+        fill_word_q <= fill_word_q + 1'b1;
+      end
+      if (fill_close || cut_close) begin
+        buf_full_q[fill_q] <= 1'b1;
+        buf_packet_q[fill_q] <= '{
+            flow : word_flow,
+            word_last: cut_close ? fill_word_q - 1'b1 : fill_word_q,
+            frame_last: fill_close && in_word_q.last,
+            frame_abort: 1'b0
+        };
+        fill_q <= !fill_q;
+        fill_word_q <= '0;
+      end else if (abort_queue) begin
+        buf_full_q[fill_q] <= 1'b1;
+        buf_packet_q[fill_q] <= '{
+            flow : abort_flow_q,
+            word_last: '0,
+            frame_last: 1'b1,
+            frame_abort: 1'b1
+        };
+        buf_keep_q[fill_q] <= '0;
+        fill_q <= !fill_q;
+      end
+      if (lane_send[LaneData] || lane_send[LaneExpress]) begin
+        if (data_tail) begin
+          buf_full_q[send_buf_q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Match returned credits to a context
+  always_comb begin
+    return_hit  = 1'b0;
+    return_flow = '0;
+    for (int f = Flows - 1; f >= 0; f--) begin
+      if (flow_window_i[f] != '0 && flow_dst_i[f] == return_src_i) begin
+        return_hit  = 1'b1;
+        return_flow = flow_t'(f);
+      end
+    end
+  end
+
+  // Pick the next flit of the oldest buffer
+  assign head_packet = buf_packet_q[send_buf_q];
+  assign start_express = flow_express_i[head_packet.flow] && express_enable_i;
+  assign start_can = !active_q && buf_full_q[send_buf_q] && !drain_i &&
+      (flow_credits_q[head_packet.flow] != '0);
+  assign word_can = active_q;
+  assign data_express = active_q ? active_express_q : start_express;
+  assign data_can = (start_can || word_can) &&
+      (vc_credits_q[data_express ? LaneExpress : LaneData] != '0) &&
+      (!data_express || bucket_ready);
+  assign data_tail = active_q ? (send_word_q == head_packet.word_last) : head_packet.frame_abort;
+
+  // Express data first, then credit packets, then best effort
+  assign send_credit = credit_packet_valid_i && (vc_credits_q[LaneCredit] != '0) &&
+      !(data_can && data_express);
+  assign send_data = data_can && !send_credit;
+  assign start = send_data && !active_q;
+
+  assign lane_send[LaneData] = send_data && !data_express;
+  assign lane_send[LaneExpress] = send_data && data_express;
+  assign lane_send[LaneCredit] = send_credit;
+  assign credit_packet_taken_o = send_credit;
+
+  // Build the data header
+  always_comb begin
+    header = '0;
+    header.keep = buf_keep_q[send_buf_q];
+    header.word_last = head_packet.word_last;
+    header.frame_last = head_packet.frame_last;
+    header.frame_abort = head_packet.frame_abort;
+    header.seq = flow_seq_q[head_packet.flow];
+    header.express = start_express;
+    header.pkt_type = PktStreamData;
+    header.src = '{port: port_i, node: node_id_i};
+    header.dst = flow_dst_i[head_packet.flow];
+  end
+
+  // Step through each packet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_buf_q <= 1'b0;
+      active_q <= 1'b0;
+      active_express_q <= 1'b0;
+      send_word_q <= '0;
+    end else if (send_data) begin
+      if (data_tail) begin
+        active_q   <= 1'b0;
+        send_buf_q <= !send_buf_q;
+      end else if (!active_q) begin
+        active_q <= 1'b1;
+        active_express_q <= start_express;
+        send_word_q <= '0;
+      end else begin
+        send_word_q <= send_word_q + 1'b1;
+      end
+    end
+  end
+
+  // Count window credits and sequence numbers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flow_credits_q <= '0;
+      flow_seq_q <= '0;
+    end else begin
+      for (int f = 0; f < Flows; f++) begin
+        if (flow_load_i[f]) begin
+          flow_credits_q[f] <= flow_window_i[f];
+          flow_seq_q[f] <= '0;
+        end else begin
+          flow_credits_q[f] <= flow_credits_q[f]
+              - window_t'(start && head_packet.flow == flow_t'(f))
+              + ((return_valid_i && return_hit && return_flow == flow_t'(f)) ? return_count_i : '0);
+          if (start && head_packet.flow == flow_t'(f)) begin
+            flow_seq_q[f] <= flow_seq_q[f] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign flow_seq_o = flow_seq_q;
+
+  // Regulate express flits
+  cld_ni_net_bucket u_bucket (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rate_i (bucket_rate_i),
+      .depth_i(bucket_depth_i),
+      .spend_i(lane_send[LaneExpress]),
+      .ready_o(bucket_ready)
+  );
+
+  // Count link credits per VC
+  for (genvar l = 0; l < Lanes; l++) begin : gen_lane
+    assign lane_return[l] = link_credit_i.valid && link_credit_i.vc == lane_vc[l];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        vc_credits_q[l] <= FullCredits;
+      end else if (lane_return[l] && !lane_send[l]) begin
+        vc_credits_q[l] <= vc_credits_q[l] + 1'b1;
+      end else if (!lane_return[l] && lane_send[l]) begin
+        vc_credits_q[l] <= vc_credits_q[l] - 1'b1;
+      end
+    end
+  end
+
+  // Drive the link
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_q <= '0;
+    end else begin
+      flit_q <= '0;
+      if (send_credit) begin
+        flit_q.valid <= 1'b1;
+        flit_q.vc <= lane_vc[LaneCredit];
+        flit_q.head <= 1'b1;
+        flit_q.tail <= 1'b1;
+        flit_q.payload <= FlitWidth'(credit_packet_i);
+      end else if (send_data) begin
+        flit_q.valid <= 1'b1;
+        flit_q.vc <= data_express ? lane_vc[LaneExpress] : lane_vc[LaneData];
+        flit_q.head <= !active_q;
+        flit_q.tail <= data_tail;
+        flit_q.payload <= active_q ? buf_data_q[send_buf_q][send_word_q] : FlitWidth'(header);
+      end
+    end
+  end
+
+  assign flit_o = flit_q;
+
+  // Report idle once every packet sent has its credit back
+  always_comb begin
+    idle_o = !active_q && !flit_q.valid;
+    for (int f = 0; f < Flows; f++) begin
+      if (flow_credits_q[f] != flow_window_i[f]) begin
+        idle_o = 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  for (genvar f = 0; f < Flows; f++) begin : gen_flow_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flow_credits_q[f] <= flow_window_i[f])
+    else $error("cld_ni_stream_tx: window credits above the window");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     return_valid_i && return_hit && return_flow == flow_t'(f) && !flow_load_i[f]
+                     |-> 32'(flow_credits_q[f]) + 32'(return_count_i) <= 32'(flow_window_i[f]))
+    else $error("cld_ni_stream_tx: credits returned that were never taken");
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : gen_lane_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) vc_credits_q[l] <= FullCredits)
+    else $error("cld_ni_stream_tx: link credits above buffer depth");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_send[l] |-> vc_credits_q[l] != '0)
+    else $error("cld_ni_stream_tx: flit sent without a link credit");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_send))
+  else $error("cld_ni_stream_tx: two flits in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !drain_i)
+  else $error("cld_ni_stream_tx: data packet started while draining");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i && !ready_o && !side_reset_i |=> valid_i && $stable(
+      word_i
+  ))
+  else $error("cld_ni_stream_tx: transmit word changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_reset_i |-> !ready_o)
+  else $error("cld_ni_stream_tx: word accepted while the endpoint side is in reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (fill_close || cut_close || abort_queue) |-> !buf_full_q[fill_q])
+  else $error("cld_ni_stream_tx: packet buffer overwritten");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   link_credit_i.valid |-> link_credit_i.vc inside {VcReqAdaptive, VcReqExpress,
+                                                                    VcRspAdaptive})
+  else $error("cld_ni_stream_tx: link credit on a VC the endpoint never uses");
+`endif
+
+endmodule
