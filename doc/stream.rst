@@ -214,12 +214,13 @@ SSTATUS[1] and returns no credit.
 Draining
 --------
 
-While DRAIN is set, no endpoint starts a new data packet or sends a credit
-packet, and packets already in the network still arrive and are delivered.
-An endpoint is idle once it has seen DRAIN and has no data packet that its
+While DRAIN is set, no endpoint starts a new data packet. Packets already in
+the network still arrive and are delivered, and credit packets still flow, as
+responses do in the memory build. Holding credits would leave every packet in
+flight when DRAIN rises unacknowledged, so the network would never drain. An
+endpoint is idle once it has seen DRAIN and has no data packet that its
 receiver has not acknowledged and no credit it owes, so DRAINED means that
-nothing is still to come. Credits owed while DRAIN is set are sent after it
-clears.
+nothing is still to come.
 
 Resets of one domain
 --------------------
@@ -231,9 +232,10 @@ Resets of one domain
      - Behaviour
    * - Tile reset alone
      - The tile's ports accept and deliver nothing while it lasts. Packets
-       already received for the tile, and the rest of a frame the tile had
-       started to receive, are discarded, and a credit is returned to the
-       sender for each packet, so no sender loses window space. A frame the
+       already received for the tile, packets that arrive while the reset
+       lasts, and the rest of a frame the tile had started to receive, are
+       discarded, and a credit is returned to the sender for each packet, so
+       no sender loses window space. A frame the
        tile was sending is ended at the receiver with an empty beat marked
        with TUSER and TLAST. The first frame after the reset is delivered
        whole.
