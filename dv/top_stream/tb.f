@@ -1,0 +1,15 @@
+--top-module cld_top_stream_tb
+--timescale 1ps/100fs
+-Idv/common
+-Idv/model
+-CFLAGS -I../../dv/model
+-f rtl/cld_noc_stream.f
+dv/common/cld_tb_if.sv
+dv/common/cld_axis_if.sv
+dv/common/cld_tb_pkg.sv
+dv/common/cld_axis_pkg.sv
+dv/top_stream/cld_top_stream_tb.sv
+dv/model/cld_mem.c
+dv/model/cld_topo.c
+dv/model/cld_route.c
+dv/model/cld_stream.c
