@@ -200,7 +200,7 @@ module cld_ni_stream_net
   )))
   else $error("cld_ni_stream_net: receive word changed while stalled");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> drain_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> $past(drain_q))
   else $error("cld_ni_stream_net: idle without drain");
 `endif
 

@@ -15,7 +15,10 @@ module cld_ni_stream_tx
     input cld_port_t port_i,
 
     // Words from the endpoint side
+    // The error mark has no meaning on transmit.
+    // verilator lint_off UNUSEDSIGNAL
     input  cld_stream_word_t word_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic             valid_i,
     output logic             ready_o,
     input  logic             side_reset_i,
@@ -92,15 +95,8 @@ module cld_ni_stream_tx
 
   localparam logic [MaxNodes-1:0][Ports-1:0] EndpointTable = endpoint_table();
 
-  // Input register
-  logic                                                                in_valid_q;
-  // The error mark has no meaning on transmit.
-  // verilator lint_off UNUSEDSIGNAL
-  cld_stream_word_t                                                    in_word_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                                                in_take;
-
   // Destination check
+  logic                                                                in_take;
   logic                                                                lookup_hit;
   flow_t                                                               lookup_flow;
   logic                                                                route_ok;
@@ -136,6 +132,7 @@ module cld_ni_stream_tx
   logic                                                                send_buf_q;
   packet_t                                                             head_packet;
   logic                                                                active_q;
+  logic                                                                frame_sending_q;
   logic                                                                active_express_q;
   word_t                                                               send_word_q;
   logic                                                                start_express;
@@ -159,31 +156,12 @@ module cld_ni_stream_tx
   assign lane_vc[LaneExpress] = VcReqExpress;
   assign lane_vc[LaneCredit] = VcRspAdaptive;
 
-  // Take words into the input register
-  // Words stop while the endpoint side is in reset, and a word caught in the register is
-  // dropped with the rest of its frame.
-  assign ready_o = (!in_valid_q || in_take) && !side_reset_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_word_q  <= '0;
-    end else if (side_reset_i) begin
-      in_valid_q <= 1'b0;
-    end else if (ready_o) begin
-      in_valid_q <= valid_i;
-      if (valid_i) begin
-        in_word_q <= word_i;
-      end
-    end
-  end
-
   // Find the frame's context
   always_comb begin
     lookup_hit  = 1'b0;
     lookup_flow = '0;
     for (int f = Flows - 1; f >= 0; f--) begin
-      if (flow_window_i[f] != '0 && flow_dst_i[f] == in_word_q.peer) begin
+      if (flow_window_i[f] != '0 && flow_dst_i[f] == word_i.peer) begin
         lookup_hit  = 1'b1;
         lookup_flow = flow_t'(f);
       end
@@ -191,17 +169,17 @@ module cld_ni_stream_tx
   end
 
   // Check the destination
-  assign route_ok = EndpointTable[in_word_q.peer.node][in_word_q.peer.port] &&
-      dest_valid_i[in_word_q.peer.node];
+  assign route_ok = EndpointTable[word_i.peer.node][word_i.peer.port] &&
+      dest_valid_i[word_i.peer.node];
   assign word_bad = frame_open_q ? frame_bad_q : !(route_ok && lookup_hit);
   assign word_flow = frame_open_q ? frame_flow_q : lookup_flow;
 
-  // Move one word on
-  // A discarded word needs no buffer. Words wait while an frame_abort waits for a buffer.
-  assign in_take = in_valid_q && !side_reset_i && !abort_pending_q &&
-      (word_bad || !buf_full_q[fill_q]);
+  // Take one word
+  // Ready depends on flops only, so a discarded word also waits for a free buffer.
+  assign ready_o = !side_reset_i && !abort_pending_q && !buf_full_q[fill_q];
+  assign in_take = valid_i && ready_o;
   assign fill_write = in_take && !word_bad;
-  assign fill_close = fill_write && (in_word_q.last || fill_word_q == word_t'(WordsPerBlock - 1));
+  assign fill_close = fill_write && (word_i.last || fill_word_q == word_t'(WordsPerBlock - 1));
 
   // Cut an open frame on endpoint reset
   assign cut_close = side_reset_i && frame_open_q && !frame_bad_q && (fill_word_q != '0);
@@ -220,7 +198,7 @@ module cld_ni_stream_tx
           frame_bad_q  <= word_bad;
           frame_flow_q <= lookup_flow;
         end
-        frame_open_q <= !in_word_q.last;
+        frame_open_q <= !word_i.last;
       end
       if (abort_queue) begin
         abort_pending_q <= 1'b0;
@@ -244,7 +222,7 @@ module cld_ni_stream_tx
       unroute_q <= '0;
       discard_q <= 1'b0;
       if (in_take && !frame_open_q && word_bad) begin
-        unroute_q <= '{valid: 1'b1, node: node_id_i, dst: in_word_q.peer};
+        unroute_q <= '{valid: 1'b1, node: node_id_i, dst: word_i.peer};
         discard_q <= 1'b1;
       end
     end
@@ -256,7 +234,7 @@ module cld_ni_stream_tx
   // Fill the packet buffers in turn
   always_ff @(posedge clk_i) begin
     if (fill_write) begin
-      buf_data_q[fill_q][fill_word_q] <= in_word_q.data;
+      buf_data_q[fill_q][fill_word_q] <= word_i.data;
     end
   end
 
@@ -269,7 +247,7 @@ module cld_ni_stream_tx
       fill_word_q <= '0;
     end else begin
       if (fill_write) begin
-        buf_keep_q[fill_q][fill_word_q] <= in_word_q.keep;
+        buf_keep_q[fill_q][fill_word_q] <= word_i.keep;
         fill_word_q <= fill_word_q + 1'b1;
       end
       if (fill_close || cut_close) begin
@@ -277,7 +255,7 @@ module cld_ni_stream_tx
         buf_packet_q[fill_q] <= '{
             flow : word_flow,
             word_last: cut_close ? fill_word_q - 1'b1 : fill_word_q,
-            frame_last: fill_close && in_word_q.last,
+            frame_last: fill_close && word_i.last,
             frame_abort: 1'b0
         };
         fill_q <= !fill_q;
@@ -316,7 +294,9 @@ module cld_ni_stream_tx
   // Pick the next flit of the oldest buffer
   assign head_packet = buf_packet_q[send_buf_q];
   assign start_express = flow_express_i[head_packet.flow] && express_enable_i;
-  assign start_can = !active_q && buf_full_q[send_buf_q] && !drain_i &&
+  // A frame already on its way is finished while draining, because its receiver holds its
+  // port for it and would otherwise never return the credits of other flows.
+  assign start_can = !active_q && buf_full_q[send_buf_q] && (!drain_i || frame_sending_q) &&
       (flow_credits_q[head_packet.flow] != '0);
   assign word_can = active_q;
   assign data_express = active_q ? active_express_q : start_express;
@@ -355,14 +335,19 @@ module cld_ni_stream_tx
     if (!rst_ni) begin
       send_buf_q <= 1'b0;
       active_q <= 1'b0;
+      frame_sending_q <= 1'b0;
       active_express_q <= 1'b0;
       send_word_q <= '0;
     end else if (send_data) begin
       if (data_tail) begin
         active_q   <= 1'b0;
         send_buf_q <= !send_buf_q;
+        if (!active_q) begin
+          frame_sending_q <= !head_packet.frame_last;
+        end
       end else if (!active_q) begin
         active_q <= 1'b1;
+        frame_sending_q <= !head_packet.frame_last;
         active_express_q <= start_express;
         send_word_q <= '0;
       end else begin
@@ -446,7 +431,7 @@ module cld_ni_stream_tx
 
   // Report idle once every packet sent has its credit back
   always_comb begin
-    idle_o = !active_q && !flit_q.valid;
+    idle_o = !active_q && !frame_sending_q && !flit_q.valid;
     for (int f = 0; f < Flows; f++) begin
       if (flow_credits_q[f] != flow_window_i[f]) begin
         idle_o = 1'b0;
@@ -477,11 +462,11 @@ module cld_ni_stream_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_send))
   else $error("cld_ni_stream_tx: two flits in one cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !drain_i)
-  else $error("cld_ni_stream_tx: data packet started while draining");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !drain_i || frame_sending_q)
+  else $error("cld_ni_stream_tx: new frame started while draining");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_i && !ready_o && !side_reset_i |=> valid_i && $stable(
+                   valid_i && !ready_o && !side_reset_i |=> side_reset_i || valid_i && $stable(
       word_i
   ))
   else $error("cld_ni_stream_tx: transmit word changed while stalled");
