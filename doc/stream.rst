@@ -214,7 +214,10 @@ SSTATUS[1] and returns no credit.
 Draining
 --------
 
-While DRAIN is set, no endpoint starts a new data packet. Packets already in
+While DRAIN is set, no endpoint starts a new frame. An endpoint still sends
+the remaining packets of a frame it has started, because the receiver holds
+its other flows until that frame ends, and DRAINED therefore also waits for
+the transmitting tile to supply the rest of an open frame. Packets already in
 the network still arrive and are delivered, and credit packets still flow, as
 responses do in the memory build. Holding credits would leave every packet in
 flight when DRAIN rises unacknowledged, so the network would never drain. An
