@@ -34,5 +34,6 @@ that issues the chunks to the region's AXI4 ports through the region wrapper.
    verification_mesh
    verification_top
    stream
+   stream_design
    design_review
    known_issues

@@ -98,6 +98,8 @@ module cld_stream_net_tb;
   int frames_per_endpoint = 200;
   int max_words = 12;
   int max_delay = 60;
+  int fixed_delay = -1;
+  longint delivery_cycle[$];
   bit express_flows = 0;
   bit rx_stall = 1;
   bit tx_gaps = 1;
@@ -205,14 +207,16 @@ module cld_stream_net_tb;
 
   // Set up the flows of every endpoint: context 0 to the next endpoint, 1 to the one after
   task automatic setup_flows(input int window);
+    // A 64-packet window takes every slot, so only context 0 is used then
     for (int e = 0; e < Endpoints; e++) begin
-      for (int f = 0; f < 2; f++) begin
+      for (int f = 0; f < ((window == 64) ? 1 : 2); f++) begin
         int peer;
         peer = (e + 1 + f) % Endpoints;
         cfg_write(e, OffsetStreamTxFlow + 8'(4 * f),
                   {8'b0, 1'b0, 7'(window), express_flows, 6'b0, 9'(endpoint[peer])});
         cfg_write(e, OffsetStreamRxWindow + 8'(8 * f), {9'b0, 7'(window), 10'b0, 6'(f * 32)});
-        cfg_write(e, OffsetStreamRxFlow + 8'(8 * f), {16'b0, 1'b1, 6'b0, 9'(endpoint[peer])});
+        cfg_write(e, OffsetStreamRxFlow + 8'(8 * f),
+                  {16'b0, 1'b1, 6'b0, 9'(endpoint[(e + 2 - f) % Endpoints])});
       end
     end
   endtask
@@ -225,7 +229,7 @@ module cld_stream_net_tb;
         int length;
         frame = new;
         frame.src = e;
-        frame.dst = (e + 1 + $urandom_range(1)) % Endpoints;
+        frame.dst = (e + 1 + ((window_size == 64) ? 0 : $urandom_range(1))) % Endpoints;
         frame.tdest = endpoint[frame.dst];
         frame.bad = 0;
         frame.lost = 0;
@@ -347,6 +351,7 @@ module cld_stream_net_tb;
     end
     void'(expected[src][e].pop_front());
     frames_delivered++;
+    delivery_cycle.push_back(cycles);
     if (frame.cut) frames_cut++;
   endtask
 
@@ -409,7 +414,7 @@ module cld_stream_net_tb;
         if (inj_flit[e].valid) begin
           cld_flit_t flit;
           flit = inj_flit[e];
-          credit_due[e].push_back(cycles + 1 + $urandom_range(2));
+          credit_due[e].push_back(cycles + 1 + ((fixed_delay < 0) ? $urandom_range(2) : 1));
           credit_vc[e].push_back(flit.vc);
           if (flit.head) begin
             cld_stream_header_t header;
@@ -463,9 +468,10 @@ module cld_stream_net_tb;
               packet_c packet;
               packet = assembly[e][flit.vc];
               assembly[e][flit.vc] = null;
-              packet.due = cycles + 2 + $urandom_range(max_delay);
+              packet.due = (fixed_delay < 0) ? cycles + 2 + $urandom_range(max_delay) :
+                  cycles + fixed_delay;
               // Adaptive packets may fall back to the escape channel on the way
-              if (chance(30) != 0 && (packet.vc == VcReqAdaptive || packet.vc == VcRspAdaptive)) begin
+              if (fixed_delay < 0 && chance(30) != 0 && (packet.vc == VcReqAdaptive || packet.vc == VcRspAdaptive)) begin
                 packet.vc = packet.vc - 1'b1;
               end
               if (packet.dst >= 0) begin
@@ -534,6 +540,15 @@ module cld_stream_net_tb;
           end
         end
       end
+    end
+  end
+
+  // Count packets that receivers dropped as unknown or outside the window
+  int packet_discards = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      packet_discards <= packet_discards + int'(gen_dut[0].dut.packet_discard) +
+          int'(gen_dut[1].dut.packet_discard) + int'(gen_dut[2].dut.packet_discard);
     end
   end
 
@@ -735,9 +750,28 @@ module cld_stream_net_tb;
         end
       end
       make_frames(frames_per_endpoint, bad_percent);
+      if (test_name == "bandwidth") begin
+        // One flow of back-to-back 128-byte frames with a fixed six-hop latency each way
+        fixed_delay = 22;
+        tx_gaps = 0;
+        rx_stall = 0;
+        for (int e = 0; e < Endpoints; e++) send_queue[e].delete();
+        for (int n = 0; n < frames_per_endpoint; n++) begin
+          frame_c frame;
+          frame = new;
+          frame.src = 0;
+          frame.dst = 1;
+          frame.tdest = endpoint[1];
+          for (int w = 0; w < WordsPerBlock; w++) begin
+            frame.words.push_back('{data: {8{$urandom}}, keep: '1, last: w == WordsPerBlock - 1,
+                                    error: 1'b0, peer: endpoint[1]});
+          end
+          send_queue[0].push_back(frame);
+        end
+      end
       if (test_name == "discard") begin
         // Endpoint 1 accepts nothing from endpoint 0, which sends it a few frames only
-        cfg_write(1, OffsetStreamRxFlow + 8'h08, {16'b0, 1'b0, 6'b0, 9'(endpoint[0])});
+        cfg_write(1, OffsetStreamRxFlow, {16'b0, 1'b0, 6'b0, 9'(endpoint[0])});
         send_queue[0].delete();
         for (int n = 0; n < 3; n++) begin
           frame_c frame;
@@ -822,6 +856,10 @@ module cld_stream_net_tb;
         $display("ERROR %s: %0d unexpected unroutable reports", test_name, unroute_pulses);
         errors++;
       end
+      if (test_name != "discard" && packet_discards != 0) begin
+        $display("ERROR %s: receivers dropped %0d packets", test_name, packet_discards);
+        errors++;
+      end
       if (data_heads_in_drain != 0) begin
         $display("ERROR %s: %0d data packets started while draining", test_name,
                  data_heads_in_drain);
@@ -830,6 +868,20 @@ module cld_stream_net_tb;
       $display("[%0d] %s: %0d frames delivered (%0d cut, %0d dropped by reset), %0d bad, %0d data and %0d credit packets",
                cycles, test_name, frames_delivered, frames_cut, frames_skipped, bad_frames,
                data_packets, credit_packets);
+      if (test_name == "bandwidth") begin
+        int first;
+        int last;
+        real rate;
+        first = frames_delivered / 4;
+        last = frames_delivered - 1;
+        rate = real'(last - first) / real'(delivery_cycle[last] - delivery_cycle[first]);
+        $display("[%0d] %s: %0.3f frames of 128 bytes per cycle (%0.2f cycles per frame), target 1/6.4",
+                 cycles, test_name, rate, 1.0 / rate);
+        if (rate < 1.0 / 6.4) begin
+          $display("ERROR %s: below one frame per 6.4 cycles", test_name);
+          errors++;
+        end
+      end
       if (test_name != "discard" && frames_delivered == 0) begin
         $display("ERROR %s: nothing delivered", test_name);
         errors++;

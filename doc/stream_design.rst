@@ -1,0 +1,312 @@
+Stream interface, network side
+==============================
+
+``cld_ni_stream_net`` is the network side of one stream endpoint in the
+stream build. Every tile has one behind its tile side (``cld_ni_stream``),
+and every access point has one inside ``cld_region_wrap_stream``. It runs on
+``clk_noc``, takes 32-byte words from the endpoint side, sends them as
+packets to the destination endpoint and puts the packets that arrive for it
+back into sequence order. The rules it meets are those of :doc:`stream`.
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``cld_ni_stream_regs``
+     - Endpoint register block, window checks, status bits
+   * - ``cld_ni_stream_tx``
+     - Destination check, two packet buffers, window credits and sequence
+       numbers, injection with per-VC link credits and the express token
+       bucket (``cld_ni_net_bucket``)
+   * - ``cld_ni_stream_rx``
+     - Ejection register, receive-context match, window check, slot fields,
+       flow picker, credits owed and credit packets
+   * - ``cld_ni_stream_rx_read``
+     - Four ``cld_ram_1p`` banks of 64 by 256 bits, read engine and the
+       three-word receive queue
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Network clock and its reset
+   * - ``node_id_i``, ``port_i``
+     - in
+     - Straps: the endpoint's router and port (local for a tile, the
+       direction into the region for an access point)
+   * - ``tx_word_i``, ``tx_valid_i``, ``tx_ready_o``
+     - in, in, out
+     - Transmit words. ``peer`` is TDEST and stays stable through a frame.
+       ``tx_ready_o`` depends on flops only.
+   * - ``rx_word_o``, ``rx_valid_o``, ``rx_ready_i``
+     - out, out, in
+     - Receive words. ``peer`` is the source endpoint and ``error`` marks an
+       error beat.
+   * - ``side_reset_i``
+     - in
+     - Endpoint side in reset, already synchronized. Tied low for access
+       points.
+   * - ``inj_flit_o``, ``inj_credit_i``
+     - out, in
+     - Injection link into the router's local or access-point port
+   * - ``ej_flit_i``, ``ej_credit_o``
+     - in, out
+     - Ejection link. A credit goes back in the cycle after every flit.
+   * - ``dest_valid_i``
+     - in
+     - Request-class valid bit of every destination in the router's table
+   * - ``cfg_req_i``, ``cfg_rsp_o``
+     - in, out
+     - Configuration bus
+   * - ``idle_o``
+     - out
+     - Drain handshake
+   * - ``unroute_o``
+     - out
+     - One-cycle report of a discarded frame's TDEST
+   * - ``irq_o``
+     - out
+     - Always 0, because the stream build has no stream monitor
+
+Packets
+-------
+
+Data packets travel in the request class and credit packets in the response
+class. Every packet starts with a ``cld_pkg::cld_stream_header_t`` in the low
+bits of its head flit, with the routing fields where ``cld_header_t`` has
+them.
+
+.. list-table:: Head flit fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [8:0]
+     - ``dst``
+     - Destination endpoint
+   * - [17:9]
+     - ``src``
+     - Source endpoint
+   * - [20:18]
+     - ``pkt_type``
+     - ``PktStreamData`` or ``PktStreamCredit``
+   * - [21]
+     - ``express``
+     - Sent on the express VC (information only)
+   * - [29:22]
+     - ``seq``
+     - Flow sequence number of a data packet
+   * - [36:30]
+     - ``credits``
+     - Number of window credits that a credit packet returns, 1 to 64
+   * - [37]
+     - ``frame_abort``
+     - Header-only data packet that ends a frame cut by an endpoint reset
+   * - [38]
+     - ``frame_last``
+     - The packet ends its frame
+   * - [40:39]
+     - ``word_last``
+     - Number of data flits minus one
+   * - [168:41]
+     - ``keep``
+     - TKEEP of the four words, word 0 in the low 32 bits
+
+A data packet is its head flit and one to four data flits of 32 bytes. An
+abort packet and a credit packet are one flit each. An abort packet uses a
+sequence number and a window credit like any data packet, so it reaches the
+receive port in order.
+
+Transmit path
+-------------
+
+A word is accepted whenever the packet buffer being filled is free, the
+endpoint side is out of reset and no abort packet waits for a buffer. The
+first word of a frame is checked in the cycle it is accepted. The frame is
+good when its TDEST is in a constant table of existing endpoints (a live
+node's local port or one of its access points, built from the ``cld_pkg``
+topology functions), its node's bit in ``dest_valid_i`` is set, and an
+enabled transmit context has that destination. The lowest such context
+carries the frame. A bad frame is consumed through its last word without a
+buffer write, ``unroute_o`` pulses once with the TDEST and SSTATUS[0] is
+set.
+
+Words of a good frame fill one of two 128-byte packet buffers. A buffer is
+closed after four words or at the frame's last word and then waits for
+injection, while the other buffer fills. Buffers are injected in the order
+they were filled. The head flit leaves when all of these hold:
+
+- the flow has a window credit,
+- the chosen VC has a link credit, and for express the bucket has a token,
+- DRAIN is clear, or the packet continues a frame whose earlier packets have
+  left.
+
+In the cycle the head flit leaves, the flow's credit count drops by one and
+its sequence number advances. A flow marked express (TX_FLOW[15]) uses the
+request express VC when SCTRL[0] is set and spends one bucket token per flit.
+Other data packets use the request adaptive VC, and credit packets use the
+response adaptive VC. The link arbiter sends an express data flit first, then
+a waiting credit packet, then a best-effort data flit, so flits of different
+packets interleave on the link only across VCs. Each of the three VCs has its
+own counter of the four router buffers.
+
+A credit packet adds its ``credits`` field to the lowest enabled transmit
+context whose destination equals the packet's source.
+
+Receive path
+------------
+
+The ejection register takes every flit and returns its link credit in the
+next cycle, so the router never waits on the endpoint. A data head is matched
+against the eight receive contexts in parallel. It is accepted when an
+enabled context has its source and ``seq - expected``, taken modulo 256, is
+below the window size. The packet then lands in slot ``base + (seq &
+(size - 1))``. Because the window is a power of two and the sequence number is
+eight bits wide, two packets inside one window never share a slot. A packet
+from an unknown source or outside its window is dropped, SSTATUS[1] is set
+and no credit is returned for it.
+
+The header fields of each slot (keep masks, word count, frame end, abort) are
+kept in flops, and its data words go into four banks, one per word position,
+as in the memory build's reorder buffer. Each request VC has its own record
+of the packet in progress, because packets of different VCs interleave at
+ejection. A slot becomes ready when its tail flit has been written.
+
+The flow picker considers every enabled flow whose next expected slot is
+ready and grants one with an age arbiter. Once a frame has started at the
+receive port, only its flow is granted until the packet with its last word
+has been loaded. Loading a packet frees its slot flag and advances the flow's
+expected sequence number. The read engine then reads one word per cycle into
+the three-word receive queue. An ejection write has priority over a read of
+the same bank, and the read waits one cycle. When the packet's last word has
+been read, one credit is owed to its flow.
+
+Credits owed are counted per flow. Whenever the single credit-packet register
+is empty, the picker takes a flow that is owed credits and moves its whole
+count into one credit packet, so credits are batched whenever injection is
+busy.
+
+Draining
+--------
+
+The interface samples ``cfg_req_i.drain`` into a register. While it is set,
+no new frame starts. A frame whose first packet has left is finished, because
+its receiver keeps its port for that frame and would otherwise hold every
+other flow's packets, and their credits, behind it. Credit packets are never
+held. ``idle_o`` is registered and is high when DRAIN has been seen, every
+enabled transmit context has its full window of credits, no frame is in
+progress at injection, no flit is in the injection register, no credit is
+owed and no credit packet waits. Note that DRAINED therefore also waits for
+the endpoint side to supply the rest of a frame that has started.
+
+Endpoint reset
+--------------
+
+While ``side_reset_i`` is high, ``tx_ready_o`` and ``rx_valid_o`` are low.
+
+On the transmit side, a good frame that was open when the reset came is
+ended. Its words already in the filling buffer go out as a packet, and an
+abort packet follows. The receiver turns the abort packet into one word with
+``keep`` zero and ``error`` and ``last`` set. A frame that was being
+discarded is simply forgotten.
+
+On the receive side, the receive queue is flushed and the flow picker grants
+any ready flow, whatever frame lock was held. Every packet it loads, including
+the one being read, is dropped without a bank read and owes its credit as
+usual. A flow whose dropped packet did not end its frame, and the flow that
+held the receive port, keep dropping their packets through the end of that
+frame, also after the reset. The next frame of every flow is therefore
+delivered whole.
+
+Checks
+------
+
+Each module ends with concurrent assertions. They cover the handshakes
+(stable words while stalled, nothing offered or accepted while the endpoint
+side is in reset), link credits never above four and never used up, window
+credits never above the window and never returned twice, no new frame
+started while draining, no packet buffer overwritten, no packet landing on a
+full slot, no slot read before its words arrived, no write into the slot being
+read and no overflow of the receive queue.
+
+Unit testbench
+--------------
+
+The testbench in ``dv/stream_net`` joins two tile endpoints (nodes 0 and 15)
+and one access point (node 4, east) of ``CldSmallCfg`` through a link model.
+The model returns injection credits after one to three cycles, holds each
+packet for a random time, delivers packets to an endpoint in any order,
+interleaves flits of different VCs, moves some adaptive packets to the escape
+VC and checks the ejection credits. Each endpoint has two transmit and two
+receive contexts. The testbench checks every frame against the frames sent
+on its flow, one frame at a time per receive port, the window of every flow
+from the packets and credits on the links, and at the end that DRAIN leaves
+every endpoint idle with an empty network. Outside the ``discard`` test, no
+receiver may drop a packet. You run it with ``BUILD_ROOT=build
+dv/run_suite.sh stream_net``.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``regs``
+     - Reset values, read-back, refusal of illegal windows, SSTATUS clear,
+       unlisted offsets and other blocks unanswered
+   * - ``basic``, ``basic_seed2``
+     - Random frames of 1 to 12 words with random TKEEP among all six flows,
+       window 16, several sequence wraps per flow with reordering
+   * - ``window_1``, ``window_2``, ``window_32``, ``window_64``
+     - Window exhaustion and credit return, down to one packet and up to one
+       flow per receiver owning all 64 slots
+   * - ``express``
+     - Every flow express, SCTRL[0] set, bucket at half a flit per cycle
+   * - ``bad_tdest``
+     - One frame in five to a node under the region, a port that leads to a
+       router, a destination without context, an invalid table entry or a
+       node past the mesh
+   * - ``drain``
+     - DRAIN set three times in mid-traffic, no new frame started, idle
+       reached with an empty network, traffic resumed
+   * - ``side_reset``, ``side_reset_seed2``
+     - Endpoint-side resets of a tile in mid-traffic, cut frames ending in an
+       error beat, the next frames delivered whole, all credits returned
+   * - ``discard``
+     - Packets from a source without an enabled receive context dropped,
+       SSTATUS[1] set and cleared, the sender left waiting for its credits
+   * - ``bandwidth``
+     - One flow of back-to-back 128-byte frames with 22 cycles of latency
+       each way and no reordering
+
+.. list-table:: Measured result
+   :header-rows: 1
+
+   * - Case
+     - Target
+     - Result
+   * - ``bandwidth``
+     - One 128-byte frame per 6.4 cycles
+     - One frame per 6.25 cycles
+
+The result is set by the link credit loop of one VC in the link model (four
+flits per five cycles), not by the interface.
+
+Limitations
+-----------
+
+- A sender whose packets reach a receiver without a matching enabled receive
+  context never gets its credits back, so DRAINED cannot read 1 again until a
+  network reset, and the flow registers cannot be rewritten to repair it.
+- Packet buffers are injected in order, so a packet that waits for its flow's
+  window credit also holds back the next packet of another flow from the
+  same endpoint.
+- Overlapping receive windows are not detected.
