@@ -132,12 +132,14 @@ module cld_stream_tile_tb;
   function automatic frame_c new_frame(int beats);
     frame_c frame = new();
     frame.serial = next_serial++;
-    frame.dest = cld_endpoint_t'(urand(1 << EndpointWidth));
+    frame.dest   = cld_endpoint_t'(urand(1 << EndpointWidth));
     for (int beat = 0; beat < beats; beat++) begin
       data_t data;
       keep_t keep;
       data = {rand32(), rand32(), 32'(beat), 32'(frame.serial)};
-      case (urand(10))
+      case (urand(
+          10
+      ))
         0: keep = '0;
         1, 2: keep = keep_t'(rand32());
         default: keep = '1;
@@ -172,8 +174,8 @@ module cld_stream_tile_tb;
         tx_beats++;
         tx_last_cycle = tile_cycle;
         if (beat_index == 0 && noc_reset_age > 4) begin
-          fail($sformatf("first beat of frame %0d accepted while the network was in reset",
-                         current.serial));
+          fail($sformatf(
+               "first beat of frame %0d accepted while the network was in reset", current.serial));
         end
         beat_index++;
         if (beat_index == current.data.size()) current = null;
@@ -306,8 +308,8 @@ module cld_stream_tile_tb;
     end
     for (int beat = 0; beat < rx_source.size(); beat++) begin
       if (rx_source[beat] != frame.dest) begin
-        fail($sformatf("frame %0d beat %0d: TID %h, expected %h", serial, beat, rx_source[beat],
-                       frame.dest));
+        fail($sformatf(
+             "frame %0d beat %0d: TID %h, expected %h", serial, beat, rx_source[beat], frame.dest));
       end
     end
     if (ended && rx_keep[beats] != '0) fail($sformatf("frame %0d: end beat keeps bytes", serial));
@@ -410,10 +412,10 @@ module cld_stream_tile_tb;
     if (!losses_allowed && (frames_cut != 0 || frames_lost != 0)) begin
       fail($sformatf("%0d frames cut and %0d lost without a reset", frames_cut, frames_lost));
     end
-    if (side_resets < resets) fail($sformatf("%0d tile resets reported to the network side",
-                                             side_resets));
-    $display("[%0t] %0d frames whole, %0d cut, %0d lost, %0d tile beats sent", $time,
-             frames_whole, frames_cut, frames_lost, tx_beats);
+    if (side_resets < resets)
+      fail($sformatf("%0d tile resets reported to the network side", side_resets));
+    $display("[%0t] %0d frames whole, %0d cut, %0d lost, %0d tile beats sent", $time, frames_whole,
+             frames_cut, frames_lost, tx_beats);
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);
     end else begin

@@ -34,31 +34,31 @@ module cld_ni_stream_tile_tx
   } beat_t;
 
   // Port control
-  logic                   tx_ready;
-  logic                   port_take;
-  logic                   in_frame_q;
-  logic                   discard_q;
+  logic                               tx_ready;
+  logic                               port_take;
+  logic                               in_frame_q;
+  logic                               discard_q;
 
   // Beat queue
-  beat_t                  port_beat;
-  logic                   queue_ready;
-  logic                   beat_valid;
-  logic                   beat_pop;
-  beat_t                  beat;
+  beat_t                              port_beat;
+  logic                               queue_ready;
+  logic                               beat_valid;
+  logic                               beat_pop;
+  beat_t                              beat;
 
   // Word packing
-  logic                   low_valid_q;
-  logic   [HalfWidth-1:0] low_data_q;
-  logic   [HalfBytes-1:0] low_keep_q;
-  cld_endpoint_t          low_dest_q;
-  logic                   word_complete;
-  logic                   word_push;
-  logic                   word_push_ready;
-  cld_stream_word_t       word;
+  logic                               low_valid_q;
+  logic             [  HalfWidth-1:0] low_data_q;
+  logic             [  HalfBytes-1:0] low_keep_q;
+  cld_endpoint_t                      low_dest_q;
+  logic                               word_complete;
+  logic                               word_push;
+  logic                               word_push_ready;
+  cld_stream_word_t                   word;
 
-  logic  [EndpointWidth:0] unused_port_fields;
-  logic             [1:0] unused_port_level;
-  logic             [1:0] unused_word_level;
+  logic             [EndpointWidth:0] unused_port_fields;
+  logic             [            1:0] unused_port_level;
+  logic             [            1:0] unused_word_level;
 
   // Accept beats
   // While a frame cut by a network reset is discarded, the port stays ready whatever the

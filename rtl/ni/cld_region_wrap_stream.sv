@@ -33,7 +33,7 @@ module cld_region_wrap_stream
     input logic [NumAps-1:0][MaxNodes-1:0] dest_valid_i,
 
     // Configuration and status
-    input  cld_cfgbus_req_t               cfg_req_i,
+    input  cld_cfgbus_req_t              cfg_req_i,
     output cld_cfgbus_rsp_t [NumAps-1:0] cfg_rsp_o,
     output logic            [NumAps-1:0] idle_o,
     output cld_unroute_t    [NumAps-1:0] unroute_o,
@@ -114,7 +114,13 @@ module cld_region_wrap_stream
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      ap_rx_o[ap].tvalid && !ap_rx_ready_i[ap].tready |=> $stable(
-        {ap_rx_o[ap].tdata, ap_rx_o[ap].tkeep, ap_rx_o[ap].tlast, ap_rx_o[ap].tid, ap_rx_o[ap].tuser}
+        {
+          ap_rx_o[ap].tdata,
+          ap_rx_o[ap].tkeep,
+          ap_rx_o[ap].tlast,
+          ap_rx_o[ap].tid,
+          ap_rx_o[ap].tuser
+        }
     ))
     else $error("cld_region_wrap_stream: receive payload changed while stalled");
 

@@ -168,8 +168,7 @@ module cld_noc_stream
     end
 
     assign node_cfg_rsp[node] = router_cfg_rsp[node] | ni_cfg_rsp[node] | ap_rsp;
-    assign node_idle[node] = router_idle[node] & ni_idle[node]
-        & (&(ap_idle | ~ApMask[NumAps-1:0]));
+    assign node_idle[node] = router_idle[node] & ni_idle[node] & (&(ap_idle | ~ApMask[NumAps-1:0]));
     assign node_unroute[node] = ni_unroute[node].valid ? ni_unroute[node] : ap_report;
     assign node_irq[node] = ni_irq[node] | (|(ap_irq & ApMask[NumAps-1:0]));
   end
@@ -233,9 +232,18 @@ module cld_noc_stream
 `ifndef SYNTHESIS
   // Assertions
   for (genvar node = 0; node < Nodes; node++) begin : g_node_checks
-    assert property (@(posedge clk_noc) disable iff (!rst_noc_sync_n)
-                     $countones({router_cfg_rsp[node].ack, ni_cfg_rsp[node].ack,
-                                 g_node[node].ap_rsp.ack}) <= 1)
+    localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
+
+    int unsigned answers;
+
+    always_comb begin
+      answers = int'(router_cfg_rsp[node].ack) + int'(ni_cfg_rsp[node].ack);
+      for (int ap = 0; ap < NumAps; ap++) begin
+        if (ApMask[ap]) answers += int'(ap_cfg_rsp[ap].ack);
+      end
+    end
+
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_sync_n) answers <= 1)
     else $error("cld_noc_stream: two units of one node answered an access");
   end
 `endif
