@@ -90,3 +90,11 @@ Weaknesses
 - Asynchronous FIFO outputs drop asynchronously when the other side enters
   reset, so a transfer on that clock edge can be half taken on the side that
   is not in reset.
+- When a tile endpoint and an access point of one node, or two access points
+  of one node, report an unroutable destination in the same cycle, the stream
+  top passes only one report to the configuration block. UNROUTE then misses
+  the overflow flag that the second report would have set.
+- A stream tile port sees a network reset through a synchronizer, so it can
+  accept beats in the first two or three tile cycles of the reset. They are
+  discarded with the rest of their frame, even a frame that starts in those
+  cycles.
