@@ -131,7 +131,10 @@ Transmit path
 
 A word is accepted whenever the packet buffer being filled is free, the
 endpoint side is out of reset and no abort packet waits for a buffer. The
-first word of a frame is checked in the cycle it is accepted. The frame is
+first word of a new frame also waits while DRAIN is set, so that a frame
+offered after a reset is checked against the flows that software sets up
+before it clears DRAIN. The first word of a frame is checked in the cycle it
+is accepted. The frame is
 good when its TDEST is in a constant table of existing endpoints (a live
 node's local port or one of its access points, built from the ``cld_pkg``
 topology functions), its node's bit in ``dest_valid_i`` is set, and an
@@ -199,7 +202,7 @@ Draining
 --------
 
 The interface samples ``cfg_req_i.drain`` into a register. While it is set,
-no new frame starts. A frame whose first packet has left is finished, because
+no new frame is accepted or starts. A frame whose first packet has left is finished, because
 its receiver keeps its port for that frame and would otherwise hold every
 other flow's packets, and their credits, behind it. Credit packets are never
 held. ``idle_o`` is registered and is high when DRAIN has been seen, every
@@ -277,9 +280,13 @@ dv/run_suite.sh stream_net``.
    * - ``drain``
      - DRAIN set three times in mid-traffic, no new frame started, idle
        reached with an empty network, traffic resumed
-   * - ``side_reset``, ``side_reset_seed2``
-     - Endpoint-side resets of a tile in mid-traffic, cut frames ending in an
-       error beat, the next frames delivered whole, all credits returned
+   * - ``side_reset``, ``side_reset_seed2``, ``side_reset_seed3``
+     - Eight endpoint-side resets of a tile in mid-traffic, cut frames ending
+       in an error beat, the next frames delivered whole, all credits returned
+   * - ``net_reset``, ``net_reset_seed2``
+     - Three network resets in mid-traffic, a register read and a frame
+       offered in the first cycle after each, flows set up again, every later
+       frame delivered
    * - ``discard``
      - Packets from a source without an enabled receive context dropped,
        SSTATUS[1] set and cleared, the sender left waiting for its credits
@@ -310,3 +317,6 @@ Limitations
   window credit also holds back the next packet of another flow from the
   same endpoint.
 - Overlapping receive windows are not detected.
+- A frame that waits in a packet buffer keeps its transmit context number, so
+  if software rewrites that context while draining, the frame goes to the new
+  destination.

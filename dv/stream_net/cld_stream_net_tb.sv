@@ -262,7 +262,9 @@ module cld_stream_net_tb;
 
   // Drive the transmit ports
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      tx_valid <= '0;
+    end else begin
       for (int e = 0; e < Endpoints; e++) begin
         if (side_reset[e]) begin
           // The endpoint side forgets its frame
@@ -404,7 +406,9 @@ module cld_stream_net_tb;
 
   // Link model: collect injected packets and return link credits
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      inj_credit <= '0;
+    end else begin
       for (int e = 0; e < Endpoints; e++) begin
         inj_credit[e] <= '0;
         if (credit_due[e].size() > 0 && credit_due[e][0] <= cycles) begin
@@ -487,7 +491,9 @@ module cld_stream_net_tb;
 
   // Link model: deliver packets in any order, interleaving VCs
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      ej_flit <= '0;
+    end else begin
       for (int e = 0; e < Endpoints; e++) begin
         int choices[$];
         choices.delete();
@@ -638,6 +644,28 @@ module cld_stream_net_tb;
       end
     end
     $display("[%0d] %s: drained after %0d cycles", cycles, test_name, cycles - start);
+  endtask
+
+  // Forget everything the network held, as a network reset does
+  task automatic reset_model();
+    for (int e = 0; e < Endpoints; e++) begin
+      current_tx[e] = null;
+      rx_frame[e].delete();
+      pool[e].delete();
+      credit_due[e].delete();
+      credit_vc[e].delete();
+      sending_frame[e] = 0;
+      for (int d = 0; d < Endpoints; d++) begin
+        expected[e][d].delete();
+        outstanding[e][d] = 0;
+      end
+      for (int v = 0; v < Vcs; v++) begin
+        assembly[e][v] = null;
+        delivering[e][v] = null;
+        ej_credits[e][v] = VcDepth;
+      end
+    end
+    packets_in_network = 0;
   endtask
 
   // Register checks
@@ -799,10 +827,26 @@ module cld_stream_net_tb;
             cfg_req.drain <= 1'b0;
           end
         end
-        "side_reset": begin
-          repeat (4) begin
-            int target;
+        "net_reset": begin
+          repeat (3) begin
             repeat (200 + $urandom_range(400)) @(posedge clk);
+            $display("[%0d] %s: network reset in mid-traffic", cycles, test_name);
+            rst_n <= 1'b0;
+            cfg_req.drain <= 1'b1;
+            @(posedge clk);
+            reset_model();
+            repeat (2) @(posedge clk);
+            rst_n <= 1'b1;
+            // Access the registers and offer a frame in the first cycle after the reset
+            check_read(2, OffsetStreamTxFlow, 32'h0);
+            setup_flows(window_size);
+            cfg_req.drain <= 1'b0;
+          end
+        end
+        "side_reset": begin
+          repeat (8) begin
+            int target;
+            repeat (100 + $urandom_range(300)) @(posedge clk);
             target = $urandom_range(1);
             $display("[%0d] %s: endpoint %0d side reset", cycles, test_name, target);
             side_reset[target] <= 1'b1;

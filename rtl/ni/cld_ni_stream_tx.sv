@@ -175,8 +175,11 @@ module cld_ni_stream_tx
   assign word_flow = frame_open_q ? frame_flow_q : lookup_flow;
 
   // Take one word
-  // Ready depends on flops only, so a discarded word also waits for a free buffer.
-  assign ready_o = !side_reset_i && !abort_pending_q && !buf_full_q[fill_q];
+  // Ready depends on flops only, so a discarded word also waits for a free buffer. A new frame
+  // waits at the port while DRAIN is set, so that it is checked against the flows software
+  // sets up before clearing DRAIN, for example after a network reset.
+  assign ready_o = !side_reset_i && !abort_pending_q && !buf_full_q[fill_q] &&
+      (frame_open_q || !drain_i);
   assign in_take = valid_i && ready_o;
   assign fill_write = in_take && !word_bad;
   assign fill_close = fill_write && (word_i.last || fill_word_q == word_t'(WordsPerBlock - 1));
@@ -470,6 +473,9 @@ module cld_ni_stream_tx
       word_i
   ))
   else $error("cld_ni_stream_tx: transmit word changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_take && !frame_open_q |-> !drain_i)
+  else $error("cld_ni_stream_tx: frame accepted while draining");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) side_reset_i |-> !ready_o)
   else $error("cld_ni_stream_tx: word accepted while the endpoint side is in reset");
