@@ -98,3 +98,14 @@ Weaknesses
   accept beats in the first two or three tile cycles of the reset. They are
   discarded with the rest of their frame, even a frame that starts in those
   cycles.
+- A stream sender whose packets reach a receiver that has no enabled receive
+  context for it never gets those credits back. Its endpoint then stays busy,
+  DRAINED cannot read 1 again until a network reset, and the flow registers
+  cannot be rewritten to repair the setting.
+- A stream endpoint injects its two packet buffers in the order they were
+  filled, so a packet that waits for its flow's window credit also holds back
+  a packet of another flow from the same endpoint.
+- The stream network side sustains one 128-byte frame per 6.25 cycles in its
+  unit testbench (``stream_net/bandwidth``), where the target is one per 6.4.
+  One VC alone carries at most four flits per five cycles, so the margin is
+  small and the figure has been measured only against the link model.
