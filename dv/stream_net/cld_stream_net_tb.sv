@@ -132,6 +132,8 @@ module cld_stream_net_tb;
   cld_vc_t credit_vc[Endpoints][$];
   int outstanding[Endpoints][Endpoints];
   bit sending_frame[Endpoints];
+  int express_flits[Endpoints];
+  longint express_start;
   int packets_in_network = 0;
   int data_packets = 0;
   int credit_packets = 0;
@@ -149,19 +151,20 @@ module cld_stream_net_tb;
 
   // Configuration bus access, one at a time
   task automatic cfg_access(input int e, input bit write, input logic [7:0] offset,
-                            input logic [31:0] wdata, output logic [31:0] rdata,
-                            output bit ack, output bit err);
+                            input logic [31:0] wdata, output logic [31:0] rdata, output bit ack,
+                            output bit err);
     cfg_req.valid <= 1'b1;
     cfg_req.write <= write;
     cfg_req.node <= endpoint[e].node;
-    cfg_req.offset <= OffsetStreamBase + 12'(32'(endpoint[e].port) * StreamBlockBytes) + 12'(offset);
+    cfg_req.offset <= OffsetStreamBase + 12'(32'(endpoint[e].port) * StreamBlockBytes) +
+        12'(offset);
     cfg_req.wdata <= write ? wdata : '0;
     @(posedge clk);
     cfg_req.valid <= 1'b0;
     cfg_req.write <= 1'b0;
     @(posedge clk);
-    ack = 0;
-    err = 0;
+    ack   = 0;
+    err   = 0;
     rdata = '0;
     for (int k = 0; k < Endpoints; k++) begin
       ack |= cfg_rsp[k].ack;
@@ -212,11 +215,11 @@ module cld_stream_net_tb;
       for (int f = 0; f < ((window == 64) ? 1 : 2); f++) begin
         int peer;
         peer = (e + 1 + f) % Endpoints;
-        cfg_write(e, OffsetStreamTxFlow + 8'(4 * f),
-                  {8'b0, 1'b0, 7'(window), express_flows, 6'b0, 9'(endpoint[peer])});
+        cfg_write(e, OffsetStreamTxFlow + 8'(4 * f), {
+                  8'b0, 1'b0, 7'(window), express_flows, 6'b0, 9'(endpoint[peer])});
         cfg_write(e, OffsetStreamRxWindow + 8'(8 * f), {9'b0, 7'(window), 10'b0, 6'(f * 32)});
-        cfg_write(e, OffsetStreamRxFlow + 8'(8 * f),
-                  {16'b0, 1'b1, 6'b0, 9'(endpoint[(e + 2 - f) % Endpoints])});
+        cfg_write(e, OffsetStreamRxFlow + 8'(8 * f), {
+                  16'b0, 1'b1, 6'b0, 9'(endpoint[(e+2-f)%Endpoints])});
       end
     end
   endtask
@@ -236,7 +239,9 @@ module cld_stream_net_tb;
         if (chance(bad_percent) != 0) begin
           frame.bad = 1;
           frame.dst = -1;
-          case ($urandom_range(4))
+          case ($urandom_range(
+              4
+          ))
             0: frame.tdest = '{node: 6'd5, port: PortLocal};  // under the region
             1: frame.tdest = '{node: 6'd0, port: PortNorth};  // leads to a router
             2: frame.tdest = '{node: 6'd13, port: PortLocal};  // no context
@@ -248,7 +253,9 @@ module cld_stream_net_tb;
         if (chance(30) != 0) length = 4 * (1 + $urandom_range(2));
         for (int w = 0; w < length; w++) begin
           cld_stream_word_t word;
-          word.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+          word.data = {
+            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+          };
           word.keep = (chance(80) != 0) ? '1 : $urandom;
           word.last = (w == length - 1);
           word.error = 0;
@@ -317,11 +324,12 @@ module cld_stream_net_tb;
     src = rx_frame_src[e];
     while (1) begin
       if (expected[src][e].size() == 0) begin
-        $display("ERROR %s: endpoint %0d got a frame from %0d that was never sent", test_name, e, src);
+        $display("ERROR %s: endpoint %0d got a frame from %0d that was never sent", test_name, e,
+                 src);
         errors++;
         return;
       end
-      frame = expected[src][e][0];
+      frame   = expected[src][e][0];
       matched = 1;
       if (frame.cut) begin
         // A frame cut at its sender ends early with an empty error beat
@@ -346,8 +354,9 @@ module cld_stream_net_tb;
         frames_skipped++;
         continue;
       end
-      $display("ERROR %s: endpoint %0d frame from %0d of %0d words does not match the next one sent (%0d words%s)",
-               test_name, e, src, rx_frame[e].size(), frame.words.size(), frame.cut ? ", cut" : "");
+      $display(
+          "ERROR %s: endpoint %0d frame from %0d of %0d words does not match the next one sent (%0d words%s)",
+          test_name, e, src, rx_frame[e].size(), frame.words.size(), frame.cut ? ", cut" : "");
       errors++;
       break;
     end
@@ -419,13 +428,15 @@ module cld_stream_net_tb;
           cld_flit_t flit;
           flit = inj_flit[e];
           credit_due[e].push_back(cycles + 1 + ((fixed_delay < 0) ? $urandom_range(2) : 1));
+          if (flit.vc == VcReqExpress) express_flits[e]++;
           credit_vc[e].push_back(flit.vc);
           if (flit.head) begin
             cld_stream_header_t header;
             packet_c packet;
             header = cld_stream_header_t'(flit.payload[$bits(cld_stream_header_t)-1:0]);
             if (assembly[e][flit.vc] != null) begin
-              $display("ERROR %s: endpoint %0d head inside a packet on VC %0d", test_name, e, flit.vc);
+              $display("ERROR %s: endpoint %0d head inside a packet on VC %0d", test_name, e,
+                       flit.vc);
               errors++;
             end
             packet = new;
@@ -442,7 +453,7 @@ module cld_stream_net_tb;
               // Only the rest of a frame already on its way may start while draining
               if (cfg_req.drain && drain_cycles >= 2 && !sending_frame[e]) data_heads_in_drain++;
               sending_frame[e] = !header.frame_last;
-              if (flit.vc != VcReqAdaptive && flit.vc != VcReqExpress) begin
+              if (flit.vc != (express_flows ? VcReqExpress : VcReqAdaptive)) begin
                 $display("ERROR %s: data packet on VC %0d", test_name, flit.vc);
                 errors++;
               end
@@ -475,7 +486,9 @@ module cld_stream_net_tb;
               packet.due = (fixed_delay < 0) ? cycles + 2 + $urandom_range(max_delay) :
                   cycles + fixed_delay;
               // Adaptive packets may fall back to the escape channel on the way
-              if (fixed_delay < 0 && chance(30) != 0 && (packet.vc == VcReqAdaptive || packet.vc == VcRspAdaptive)) begin
+              if (fixed_delay < 0 && chance(
+                      30
+                  ) != 0 && (packet.vc == VcReqAdaptive || packet.vc == VcRspAdaptive)) begin
                 packet.vc = packet.vc - 1'b1;
               end
               if (packet.dst >= 0) begin
@@ -514,7 +527,7 @@ module cld_stream_net_tb;
             end
             if (ready.size() > 0) begin
               int pick;
-              pick = ready[$urandom_range(ready.size() - 1)];
+              pick = ready[$urandom_range(ready.size()-1)];
               delivering[e][v] = pool[e][pick];
               deliver_index[e][v] = 0;
               pool[e].delete(pick);
@@ -525,7 +538,7 @@ module cld_stream_net_tb;
         if (choices.size() > 0) begin
           int v;
           cld_flit_t flit;
-          v = choices[$urandom_range(choices.size() - 1)];
+          v = choices[$urandom_range(choices.size()-1)];
           flit = delivering[e][v].flits[deliver_index[e][v]];
           flit.vc = cld_vc_t'(v);
           ej_flit[e] <= flit;
@@ -660,7 +673,7 @@ module cld_stream_net_tb;
         outstanding[e][d] = 0;
       end
       for (int v = 0; v < Vcs; v++) begin
-        assembly[e][v] = null;
+        assembly[e][v]   = null;
         delivering[e][v] = null;
         ej_credits[e][v] = VcDepth;
       end
@@ -689,6 +702,8 @@ module cld_stream_net_tb;
     end
     check_read(0, OffsetStreamTxFlow, 32'h0010_800f);
     cfg_write(0, OffsetStreamTxFlow + 8'h04, 32'h0040_0004);
+    cfg_write(0, OffsetStreamTxFlow + 8'h04, 32'h0001_0004);
+    check_read(0, OffsetStreamTxFlow + 8'h04, 32'h0001_0004);
     cfg_write(0, OffsetStreamTxFlow + 8'h08, 32'h0000_0004);
     cfg_write(0, OffsetStreamRxWindow, 32'h0000_0000, 1);
     cfg_write(0, OffsetStreamRxWindow, 32'h0003_0000, 1);
@@ -715,9 +730,9 @@ module cld_stream_net_tb;
         errors++;
       end
     end
-    cfg_req.valid <= 1'b1;
-    cfg_req.write <= 1'b0;
-    cfg_req.node <= 6'd0;
+    cfg_req.valid  <= 1'b1;
+    cfg_req.write  <= 1'b0;
+    cfg_req.node   <= 6'd0;
     cfg_req.offset <= 12'h800;
     @(posedge clk);
     cfg_req.valid <= 1'b0;
@@ -752,12 +767,13 @@ module cld_stream_net_tb;
     for (int e = 0; e < Endpoints; e++) begin
       dest_valid[e] = '1;
       dest_valid[e][12] = 1'b0;
+      express_flits[e] = 0;
       current_tx[e] = null;
       allow_skip[e] = 0;
       reset_end[e] = 0;
       for (int v = 0; v < Vcs; v++) begin
         ej_credits[e][v] = VcDepth;
-        assembly[e][v] = null;
+        assembly[e][v]   = null;
         delivering[e][v] = null;
       end
       for (int d = 0; d < Endpoints; d++) outstanding[e][d] = 0;
@@ -792,7 +808,7 @@ module cld_stream_net_tb;
           frame.tdest = endpoint[1];
           for (int w = 0; w < WordsPerBlock; w++) begin
             frame.words.push_back('{data: {8{$urandom}}, keep: '1, last: w == WordsPerBlock - 1,
-                                    error: 1'b0, peer: endpoint[1]});
+                                  error: 1'b0, peer: endpoint[1]});
           end
           send_queue[0].push_back(frame);
         end
@@ -808,7 +824,8 @@ module cld_stream_net_tb;
           frame.dst = 1;
           frame.tdest = endpoint[1];
           frame.lost = 1;
-          frame.words.push_back('{data: '0, keep: '1, last: 1'b1, error: 1'b0, peer: endpoint[1]});
+          frame.words.push_back('{data: '0, keep: '1, last: 1'b1, error: 1'b0,
+                                peer: endpoint[1]});
           send_queue[0].push_back(frame);
         end
       end
@@ -816,6 +833,7 @@ module cld_stream_net_tb;
                window_size, frames_per_endpoint);
       cfg_req.drain <= 1'b0;
       traffic_on = 1;
+      express_start = cycles;
 
       case (test_name)
         "drain": begin
@@ -900,6 +918,18 @@ module cld_stream_net_tb;
         $display("ERROR %s: %0d unexpected unroutable reports", test_name, unroute_pulses);
         errors++;
       end
+      if (express_flows) begin
+        // The bucket adds half a flit per cycle and starts full with four flits
+        for (int e = 0; e < Endpoints; e++) begin
+          if (express_flits[e] > (cycles - express_start) / 2 + 5) begin
+            $display("ERROR %s: endpoint %0d sent %0d express flits in %0d cycles", test_name, e,
+                     express_flits[e], cycles - express_start);
+            errors++;
+          end
+          $display("[%0d] %s: endpoint %0d sent %0d express flits in %0d cycles", cycles,
+                   test_name, e, express_flits[e], cycles - express_start);
+        end
+      end
       if (test_name != "discard" && packet_discards != 0) begin
         $display("ERROR %s: receivers dropped %0d packets", test_name, packet_discards);
         errors++;
@@ -909,18 +939,20 @@ module cld_stream_net_tb;
                  data_heads_in_drain);
         errors++;
       end
-      $display("[%0d] %s: %0d frames delivered (%0d cut, %0d dropped by reset), %0d bad, %0d data and %0d credit packets",
-               cycles, test_name, frames_delivered, frames_cut, frames_skipped, bad_frames,
-               data_packets, credit_packets);
+      $display(
+          "[%0d] %s: %0d frames delivered (%0d cut, %0d dropped by reset), %0d bad, %0d data and %0d credit packets",
+          cycles, test_name, frames_delivered, frames_cut, frames_skipped, bad_frames,
+          data_packets, credit_packets);
       if (test_name == "bandwidth") begin
-        int first;
-        int last;
+        int  first;
+        int  last;
         real rate;
         first = frames_delivered / 4;
-        last = frames_delivered - 1;
-        rate = real'(last - first) / real'(delivery_cycle[last] - delivery_cycle[first]);
-        $display("[%0d] %s: %0.3f frames of 128 bytes per cycle (%0.2f cycles per frame), target 1/6.4",
-                 cycles, test_name, rate, 1.0 / rate);
+        last  = frames_delivered - 1;
+        rate  = real'(last - first) / real'(delivery_cycle[last] - delivery_cycle[first]);
+        $display(
+            "[%0d] %s: %0.3f frames of 128 bytes per cycle (%0.2f cycles per frame), target 1/6.4",
+            cycles, test_name, rate, 1.0 / rate);
         if (rate < 1.0 / 6.4) begin
           $display("ERROR %s: below one frame per 6.4 cycles", test_name);
           errors++;

@@ -54,6 +54,7 @@ module cld_ni_stream_net
   logic [Flows-1:0] tx_express;
   logic [Flows-1:0][StreamWindowWidth-1:0] tx_window;
   logic [Flows-1:0] tx_load;
+  logic [StreamWindowWidth-1:0] tx_load_window;
   logic [Flows-1:0][StreamSeqWidth-1:0] tx_seq;
   cld_endpoint_t [Flows-1:0] rx_src;
   logic [Flows-1:0] rx_enable;
@@ -90,6 +91,7 @@ module cld_ni_stream_net
       .tx_express_o    (tx_express),
       .tx_window_o     (tx_window),
       .tx_load_o       (tx_load),
+      .tx_load_window_o(tx_load_window),
       .tx_seq_i        (tx_seq),
       .rx_src_o        (rx_src),
       .rx_enable_o     (rx_enable),
@@ -124,6 +126,7 @@ module cld_ni_stream_net
       .flow_express_i       (tx_express),
       .flow_window_i        (tx_window),
       .flow_load_i          (tx_load),
+      .flow_load_window_i   (tx_load_window),
       .flow_seq_o           (tx_seq),
       .return_valid_i       (return_valid),
       .return_src_i         (return_src),
@@ -191,7 +194,8 @@ module cld_ni_stream_net
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) side_reset_i |-> !tx_ready_o && !rx_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   side_reset_i |-> !tx_ready_o && !rx_valid_o)
   else $error("cld_ni_stream_net: endpoint side in reset sees a transfer");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

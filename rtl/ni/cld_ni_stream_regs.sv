@@ -24,11 +24,12 @@ module cld_ni_stream_regs
     output logic [3:0] bucket_depth_o,
 
     // Transmit contexts
-    output cld_endpoint_t [Flows-1:0]                        tx_dst_o,
-    output logic          [Flows-1:0]                        tx_express_o,
-    output logic          [Flows-1:0][StreamWindowWidth-1:0] tx_window_o,
-    output logic          [Flows-1:0]                        tx_load_o,
-    input  logic          [Flows-1:0][   StreamSeqWidth-1:0] tx_seq_i,
+    output cld_endpoint_t [            Flows-1:0]                        tx_dst_o,
+    output logic          [            Flows-1:0]                        tx_express_o,
+    output logic          [            Flows-1:0][StreamWindowWidth-1:0] tx_window_o,
+    output logic          [            Flows-1:0]                        tx_load_o,
+    output logic          [StreamWindowWidth-1:0]                        tx_load_window_o,
+    input  logic          [            Flows-1:0][   StreamSeqWidth-1:0] tx_seq_i,
 
     // Receive contexts
     output cld_endpoint_t [         Flows-1:0]                        rx_src_o,
@@ -82,13 +83,10 @@ module cld_ni_stream_regs
   cld_endpoint_t   [            Flows-1:0]                tx_dst_q;
   logic            [            Flows-1:0]                tx_express_q;
   window_t         [            Flows-1:0]                tx_window_q;
-  logic            [            Flows-1:0]                tx_load_q;
   cld_endpoint_t   [            Flows-1:0]                rx_src_q;
   logic            [            Flows-1:0]                rx_enable_q;
   logic            [            Flows-1:0][SlotWidth-1:0] rx_base_q;
   window_t         [            Flows-1:0]                rx_size_q;
-  logic            [            Flows-1:0]                rx_load_q;
-  logic            [   StreamSeqWidth-1:0]                rx_expected_q;
   cld_cfgbus_rsp_t                                        rsp_q;
 
   // Decode the access
@@ -160,8 +158,22 @@ module cld_ni_stream_regs
 
   assign cfg_rsp_o = rsp_q;
 
+  // Load flow state with the write
+  // The flow contexts take the new window and sequence number from the bus at the same edge as
+  // the registers, so a context never pairs its credits with another write's window.
+  always_comb begin
+    tx_load_o = '0;
+    rx_load_o = '0;
+    if (mine && write && hit && !refused) begin
+      tx_load_o[tx_index] = tx_access;
+      rx_load_o[rx_index] = rx_flow_access;
+    end
+  end
+
+  assign tx_load_window_o = new_tx_window;
+  assign rx_expected_o = wdata[16+:StreamSeqWidth];
+
   // Write settings
-  // Load pulses follow the write by one cycle, so the context sees the new values with them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       express_enable_q <= 1'b0;
@@ -170,27 +182,19 @@ module cld_ni_stream_regs
       tx_dst_q <= '0;
       tx_express_q <= '0;
       tx_window_q <= '0;
-      tx_load_q <= '0;
       rx_src_q <= '0;
       rx_enable_q <= '0;
       rx_base_q <= '0;
       rx_size_q <= '0;
-      rx_load_q <= '0;
-      rx_expected_q <= '0;
     end else begin
-      tx_load_q <= '0;
-      rx_load_q <= '0;
       if (mine && write && hit && !refused) begin
         if (tx_access) begin
           tx_dst_q[tx_index] <= wdata[EndpointWidth-1:0];
           tx_express_q[tx_index] <= wdata[15];
           tx_window_q[tx_index] <= new_tx_window;
-          tx_load_q[tx_index] <= 1'b1;
         end else if (rx_flow_access) begin
           rx_src_q[rx_index] <= wdata[EndpointWidth-1:0];
           rx_enable_q[rx_index] <= wdata[15];
-          rx_expected_q <= wdata[16+:StreamSeqWidth];
-          rx_load_q[rx_index] <= 1'b1;
         end else if (rx_window_access) begin
           rx_base_q[rx_index] <= new_rx_base;
           rx_size_q[rx_index] <= new_rx_size;
@@ -230,13 +234,10 @@ module cld_ni_stream_regs
   assign tx_dst_o = tx_dst_q;
   assign tx_express_o = tx_express_q;
   assign tx_window_o = tx_window_q;
-  assign tx_load_o = tx_load_q;
   assign rx_src_o = rx_src_q;
   assign rx_enable_o = rx_enable_q;
   assign rx_base_o = rx_base_q;
   assign rx_size_o = rx_size_q;
-  assign rx_load_o = rx_load_q;
-  assign rx_expected_o = rx_expected_q;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -24,15 +24,16 @@ module cld_ni_stream_tx
     input  logic             side_reset_i,
 
     // Settings
-    input  logic                                             drain_i,
-    input  logic                                             express_enable_i,
-    input  logic          [      7:0]                        bucket_rate_i,
-    input  logic          [      3:0]                        bucket_depth_i,
-    input  cld_endpoint_t [Flows-1:0]                        flow_dst_i,
-    input  logic          [Flows-1:0]                        flow_express_i,
-    input  logic          [Flows-1:0][StreamWindowWidth-1:0] flow_window_i,
-    input  logic          [Flows-1:0]                        flow_load_i,
-    output logic          [Flows-1:0][   StreamSeqWidth-1:0] flow_seq_o,
+    input  logic                                                         drain_i,
+    input  logic                                                         express_enable_i,
+    input  logic          [                  7:0]                        bucket_rate_i,
+    input  logic          [                  3:0]                        bucket_depth_i,
+    input  cld_endpoint_t [            Flows-1:0]                        flow_dst_i,
+    input  logic          [            Flows-1:0]                        flow_express_i,
+    input  logic          [            Flows-1:0][StreamWindowWidth-1:0] flow_window_i,
+    input  logic          [            Flows-1:0]                        flow_load_i,
+    input  logic          [StreamWindowWidth-1:0]                        flow_load_window_i,
+    output logic          [            Flows-1:0][   StreamSeqWidth-1:0] flow_seq_o,
 
     // Window credits returned by receivers
     input logic                                  return_valid_i,
@@ -367,7 +368,7 @@ module cld_ni_stream_tx
     end else begin
       for (int f = 0; f < Flows; f++) begin
         if (flow_load_i[f]) begin
-          flow_credits_q[f] <= flow_window_i[f];
+          flow_credits_q[f] <= flow_load_window_i;
           flow_seq_q[f] <= '0;
         end else begin
           flow_credits_q[f] <= flow_credits_q[f]
