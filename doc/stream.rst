@@ -143,9 +143,10 @@ Stream registers
 Each endpoint has a block of registers in the node block of its router, at
 offset ``0x800 + 0x100 * port``, so a tile's block is at 0xC00 and an access
 point's block is at 0x800 plus 0x100 times its direction. The memory build's
-AP_TABLE does not exist in this build. Writes to the flow registers are
-refused with PSLVERR unless STATUS.DRAINED is 1, as for every node offset from
-0x800 up. Every register resets to 0 unless stated.
+AP_TABLE does not exist in this build. Every register of a stream block lies
+at a node offset of 0x800 or above, so every write to one of them, SSTATUS
+included, is refused with PSLVERR unless STATUS.DRAINED is 1. Reads are always
+allowed. Every register resets to 0 unless stated.
 
 .. list-table:: Stream endpoint registers
    :header-rows: 1

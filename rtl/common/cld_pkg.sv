@@ -426,6 +426,7 @@ package cld_pkg;
     logic [WordBytes*8-1:0] data;
     logic [WordBytes-1:0] keep;
     logic last;
+    logic single;
     logic error;
     cld_endpoint_t peer;
   } cld_stream_word_t;
@@ -434,6 +435,7 @@ package cld_pkg;
   typedef struct packed {
     logic [BlockBytes-1:0] keep;
     logic [1:0] word_last;
+    logic last_single;
     logic frame_last;
     logic frame_abort;
     logic [StreamWindowWidth-1:0] credits;
