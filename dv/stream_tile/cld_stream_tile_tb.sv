@@ -125,8 +125,6 @@ module cld_stream_tile_tb;
   always @(posedge clk_noc) noc_cycle <= noc_cycle + 1;
 
   // Build a frame and its expected beats
-  // Two beats share a word, and the high half of a frame's last word is dropped only when
-  // its keep is zero, so an even frame whose last beat keeps nothing loses that beat.
   int next_serial;
 
   function automatic frame_c new_frame(int beats);
@@ -149,7 +147,6 @@ module cld_stream_tile_tb;
       frame.keep.push_back(keep);
     end
     frame.expected_beats = beats;
-    if (beats % 2 == 0 && frame.keep[beats-1] == '0) frame.expected_beats = beats - 1;
     return frame;
   endfunction
 

@@ -58,8 +58,9 @@ module cld_ni_stream_tile_rx
   logic          [1:0] unused_level;
 
   // Split a word into beats, low half first
-  // The high half is dropped only in a frame's last word and only when its TKEEP is zero.
-  assign high_dropped = word_i.last && word_i.keep[HalfBytes+:HalfBytes] == '0;
+  // The high half of a frame's last word is dropped when the sender marked it as no beat, or
+  // when the word ends a frame with an error, so that the end is one empty beat.
+  assign high_dropped = word_i.last && (word_i.single || word_i.error);
   assign final_beat = high_q || high_dropped;
   assign word_open = net_active_i && !end_due_q && word_valid_i;
 

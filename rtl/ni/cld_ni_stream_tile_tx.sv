@@ -144,8 +144,9 @@ module cld_ni_stream_tile_tx
       word.keep = {HalfBytes'(0), beat.keep};
       word.peer = beat.dest;
     end
-    word.last  = beat.last;
-    word.error = 1'b0;
+    word.last   = beat.last;
+    word.single = !low_valid_q;
+    word.error  = 1'b0;
   end
 
   cld_fifo #(
@@ -200,7 +201,7 @@ module cld_ni_stream_tile_tx
   )))
   else $error("cld_ni_stream_tile_tx: word to the crossing changed while stalled");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_push && !low_valid_q |-> beat.last)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_push && word.single |-> beat.last)
   else $error("cld_ni_stream_tile_tx: half word sent before the end of its frame");
 `endif
 

@@ -61,6 +61,7 @@ module cld_region_wrap_stream
     assign tx_word.data = ap_tx_i[ap].tdata;
     assign tx_word.keep = ap_tx_i[ap].tkeep;
     assign tx_word.last = ap_tx_i[ap].tlast;
+    assign tx_word.single = ap_tx_i[ap].tlast && ap_tx_i[ap].tkeep[WordBytes/2+:WordBytes/2] == '0;
     assign tx_word.error = 1'b0;
     assign tx_word.peer = ap_tx_i[ap].tdest;
     assign ap_tx_ready_o[ap].tready = tx_ready;
