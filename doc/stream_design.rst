@@ -45,11 +45,13 @@ Ports
    * - ``tx_word_i``, ``tx_valid_i``, ``tx_ready_o``
      - in, in, out
      - Transmit words. ``peer`` is TDEST and stays stable through a frame.
+       ``single`` on a frame's last word is carried to the receiver.
        ``tx_ready_o`` depends on flops only.
    * - ``rx_word_o``, ``rx_valid_o``, ``rx_ready_i``
      - out, out, in
-     - Receive words. ``peer`` is the source endpoint and ``error`` marks an
-       error beat.
+     - Receive words. ``peer`` is the source endpoint, ``error`` marks an
+       error beat and ``single`` is set as it was sent on a frame's last
+       word.
    * - ``side_reset_i``
      - in
      - Endpoint side in reset, already synchronized. Tied low for access
@@ -114,10 +116,14 @@ them.
    * - [38]
      - ``frame_last``
      - The packet ends its frame
-   * - [40:39]
+   * - [39]
+     - ``last_single``
+     - The packet's last word ends its frame with one tile beat, in its low
+       half
+   * - [41:40]
      - ``word_last``
      - Number of data flits minus one
-   * - [168:41]
+   * - [169:42]
      - ``keep``
      - TKEEP of the four words, word 0 in the low 32 bits
 

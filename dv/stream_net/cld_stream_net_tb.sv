@@ -258,6 +258,7 @@ module cld_stream_net_tb;
           };
           word.keep = (chance(80) != 0) ? '1 : $urandom;
           word.last = (w == length - 1);
+          word.single = word.last && (chance(40) != 0);
           word.error = 0;
           word.peer = frame.tdest;
           frame.words.push_back(word);
@@ -334,6 +335,7 @@ module cld_stream_net_tb;
       if (frame.cut) begin
         // A frame cut at its sender ends early with an empty error beat
         if (rx_frame[e].size() > frame.accepted + 1 || !rx_frame[e][$].error ||
+            rx_frame[e][$].single ||
             rx_frame[e][$].keep != '0) begin
           matched = 0;
         end
@@ -367,7 +369,8 @@ module cld_stream_net_tb;
   endtask
 
   function automatic bit word_equal(cld_stream_word_t got, cld_stream_word_t want);
-    if (got.keep != want.keep || got.last != want.last || got.error) return 0;
+    if (got.keep != want.keep || got.last != want.last || got.single != want.single || got.error)
+      return 0;
     for (int b = 0; b < WordBytes; b++) begin
       if (want.keep[b] && got.data[8*b+:8] != want.data[8*b+:8]) return 0;
     end
@@ -808,7 +811,7 @@ module cld_stream_net_tb;
           frame.tdest = endpoint[1];
           for (int w = 0; w < WordsPerBlock; w++) begin
             frame.words.push_back('{data: {8{$urandom}}, keep: '1, last: w == WordsPerBlock - 1,
-                                  error: 1'b0, peer: endpoint[1]});
+                                  single: 1'b0, error: 1'b0, peer: endpoint[1]});
           end
           send_queue[0].push_back(frame);
         end
@@ -824,7 +827,7 @@ module cld_stream_net_tb;
           frame.dst = 1;
           frame.tdest = endpoint[1];
           frame.lost = 1;
-          frame.words.push_back('{data: '0, keep: '1, last: 1'b1, error: 1'b0,
+          frame.words.push_back('{data: '0, keep: '1, last: 1'b1, single: 1'b0, error: 1'b0,
                                 peer: endpoint[1]});
           send_queue[0].push_back(frame);
         end

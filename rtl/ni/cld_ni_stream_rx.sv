@@ -95,6 +95,7 @@ module cld_ni_stream_rx
   logic               [ Slots-1:0]                                   slot_valid_q;
   logic               [ Slots-1:0][WordsPerBlock-1:0][WordBytes-1:0] slot_keep_q;
   word_t              [ Slots-1:0]                                   slot_word_last_q;
+  logic               [ Slots-1:0]                                   slot_last_single_q;
   logic               [ Slots-1:0]                                   slot_frame_last_q;
   logic               [ Slots-1:0]                                   slot_abort_q;
 
@@ -215,12 +216,14 @@ module cld_ni_stream_rx
       slot_valid_q <= '0;
       slot_keep_q <= '0;
       slot_word_last_q <= '0;
+      slot_last_single_q <= '0;
       slot_frame_last_q <= '0;
       slot_abort_q <= '0;
     end else begin
       if (accept) begin
         slot_keep_q[match_slot] <= header.keep;
         slot_word_last_q[match_slot] <= header.word_last;
+        slot_last_single_q[match_slot] <= header.last_single && !header.frame_abort;
         slot_frame_last_q[match_slot] <= header.frame_last || header.frame_abort;
         slot_abort_q[match_slot] <= header.frame_abort;
         if (flit_q.tail) begin
@@ -310,28 +313,29 @@ module cld_ni_stream_rx
 
   // Read packets out in order
   cld_ni_stream_rx_read u_read (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .side_reset_i     (side_reset_i),
-      .load_i           (load),
-      .load_flow_i      (load_flow),
-      .load_slot_i      (load_slot),
-      .load_word_last_i (slot_word_last_q[load_slot]),
-      .load_keep_i      (slot_keep_q[load_slot]),
-      .load_frame_last_i(slot_frame_last_q[load_slot]),
-      .load_abort_i     (slot_abort_q[load_slot]),
-      .load_drop_i      (load_drop),
-      .load_peer_i      (flow_src_i[load_flow]),
-      .load_allowed_o   (load_allowed),
-      .write_valid_i    (write_valid),
-      .write_slot_i     (write_slot),
-      .write_word_i     (write_word),
-      .write_data_i     (flit_q.payload[DataWidth-1:0]),
-      .finish_o         (finish),
-      .finish_flow_o    (finish_flow),
-      .word_o           (word_o),
-      .valid_o          (valid_o),
-      .ready_i          (ready_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .side_reset_i      (side_reset_i),
+      .load_i            (load),
+      .load_flow_i       (load_flow),
+      .load_slot_i       (load_slot),
+      .load_word_last_i  (slot_word_last_q[load_slot]),
+      .load_keep_i       (slot_keep_q[load_slot]),
+      .load_last_single_i(slot_last_single_q[load_slot]),
+      .load_frame_last_i (slot_frame_last_q[load_slot]),
+      .load_abort_i      (slot_abort_q[load_slot]),
+      .load_drop_i       (load_drop),
+      .load_peer_i       (flow_src_i[load_flow]),
+      .load_allowed_o    (load_allowed),
+      .write_valid_i     (write_valid),
+      .write_slot_i      (write_slot),
+      .write_word_i      (write_word),
+      .write_data_i      (flit_q.payload[DataWidth-1:0]),
+      .finish_o          (finish),
+      .finish_flow_o     (finish_flow),
+      .word_o            (word_o),
+      .valid_o           (valid_o),
+      .ready_i           (ready_i)
   );
 
   // Pick a flow that is owed credits

@@ -18,6 +18,7 @@ module cld_ni_stream_rx_read
     input  logic          [     SlotWidth-1:0]                load_slot_i,
     input  logic          [WordIndexWidth-1:0]                load_word_last_i,
     input  logic          [ WordsPerBlock-1:0][WordBytes-1:0] load_keep_i,
+    input  logic                                              load_last_single_i,
     input  logic                                              load_frame_last_i,
     input  logic                                              load_abort_i,
     input  logic                                              load_drop_i,
@@ -47,6 +48,7 @@ module cld_ni_stream_rx_read
   typedef struct packed {
     logic [WordBytes-1:0] keep;
     logic last;
+    logic single;
     logic error;
     cld_endpoint_t peer;
   } out_meta_t;
@@ -57,6 +59,7 @@ module cld_ni_stream_rx_read
   word_t cur_word_q;
   word_t cur_word_last_q;
   logic [WordsPerBlock-1:0][WordBytes-1:0] cur_keep_q;
+  logic cur_last_single_q;
   logic cur_frame_last_q;
   logic cur_abort_q;
   logic cur_drop_q;
@@ -97,6 +100,7 @@ module cld_ni_stream_rx_read
       cur_word_q <= '0;
       cur_word_last_q <= '0;
       cur_keep_q <= '0;
+      cur_last_single_q <= 1'b0;
       cur_frame_last_q <= 1'b0;
       cur_abort_q <= 1'b0;
       cur_drop_q <= 1'b0;
@@ -108,6 +112,7 @@ module cld_ni_stream_rx_read
       cur_word_q <= '0;
       cur_word_last_q <= load_word_last_i;
       cur_keep_q <= load_keep_i;
+      cur_last_single_q <= load_last_single_i;
       cur_frame_last_q <= load_frame_last_i;
       cur_abort_q <= load_abort_i;
       cur_drop_q <= load_drop_i;
@@ -151,6 +156,7 @@ module cld_ni_stream_rx_read
         form_meta_q <= '{
             keep: cur_abort_q ? '0 : cur_keep_q[cur_word_q],
             last: step_last && cur_frame_last_q,
+            single: step_last && cur_last_single_q,
             error: cur_abort_q,
             peer: cur_peer_q
         };
@@ -164,6 +170,7 @@ module cld_ni_stream_rx_read
     form_word.data = form_abort_q ? '0 : bank_rdata[form_word_q];
     form_word.keep = form_meta_q.keep;
     form_word.last = form_meta_q.last;
+    form_word.single = form_meta_q.single;
     form_word.error = form_meta_q.error;
     form_word.peer = form_meta_q.peer;
   end

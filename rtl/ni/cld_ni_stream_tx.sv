@@ -73,6 +73,7 @@ module cld_ni_stream_tx
   typedef struct packed {
     flow_t flow;
     word_t word_last;
+    logic last_single;
     logic frame_last;
     logic frame_abort;
   } packet_t;
@@ -259,6 +260,7 @@ module cld_ni_stream_tx
         buf_packet_q[fill_q] <= '{
             flow : word_flow,
             word_last: cut_close ? fill_word_q - 1'b1 : fill_word_q,
+            last_single: fill_close && word_i.last && word_i.single,
             frame_last: fill_close && word_i.last,
             frame_abort: 1'b0
         };
@@ -269,6 +271,7 @@ module cld_ni_stream_tx
         buf_packet_q[fill_q] <= '{
             flow : abort_flow_q,
             word_last: '0,
+            last_single: 1'b0,
             frame_last: 1'b1,
             frame_abort: 1'b1
         };
@@ -325,6 +328,7 @@ module cld_ni_stream_tx
     header = '0;
     header.keep = buf_keep_q[send_buf_q];
     header.word_last = head_packet.word_last;
+    header.last_single = head_packet.last_single;
     header.frame_last = head_packet.frame_last;
     header.frame_abort = head_packet.frame_abort;
     header.seq = flow_seq_q[head_packet.flow];
