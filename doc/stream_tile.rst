@@ -78,14 +78,18 @@ Width conversion
 
 The packer takes 128-bit beats in order and places the first beat of each
 pair in the low half of a word. A frame with an odd number of beats ends with
-a word whose high half has TKEEP all zero. A word carries TLAST of its last
-beat and TDEST of its first beat. Whatever you drive on TID and TUSER of the
-transmit port is ignored.
+a word whose high half has TKEEP all zero, and that word has its ``single``
+mark set. A word carries TLAST of its last beat and TDEST of its first beat.
+Whatever you drive on TID and TUSER of the transmit port is ignored.
 
-The unpacker sends the low half of each word first. It drops the high half
-only when the word is the last of its frame and the high half's TKEEP is all
-zero. A frame of an even number of beats whose last beat keeps no byte
-therefore arrives one beat shorter, with TLAST on the beat before.
+The network side carries the mark of a packet's last word in the header
+(``last_single``) and sets it again on the word it delivers. The unpacker
+sends the low half of each word first and drops the high half only when the
+word ends its frame and has the mark, or ends it with an error. A frame
+between two tiles therefore arrives beat for beat as it was sent, including
+an empty last beat. The region wrapper sets the mark on an access point's
+last beat whose high half has TKEEP all zero, so a tile receives such a beat
+as one 128-bit beat.
 
 With every queue and crossing free, the transmit port takes one beat in every
 tile cycle and the receive port delivers one beat in every tile cycle.
@@ -183,9 +187,9 @@ Verification
 The testbench in ``dv/stream_tile`` drives ``cld_ni_stream_tile`` alone. A
 model of the network side sends every transmit word straight back on the
 receive path, with random stalls on both sides, so each frame returns to the
-tile that sent it. The testbench computes each frame's expected beats with
-the conversion rules above and checks data, TKEEP, TLAST, TID, TDEST and
-TUSER of every received beat. In the reset tests a frame that was in flight
+tile that sent it. Every frame must come back beat for beat,
+and the testbench checks data, TKEEP, TLAST, TID, TDEST and TUSER of every
+received beat. In the reset tests a frame that was in flight
 at a reset may be lost or arrive as a prefix followed by the empty TUSER
 beat, but never as a tail that starts a new frame. Every frame offered after
 the reset has passed the tile side's synchronizer must arrive whole, and

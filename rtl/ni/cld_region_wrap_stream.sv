@@ -56,8 +56,11 @@ module cld_region_wrap_stream
     logic             tx_ready;
     cld_stream_word_t rx_word;
     logic             rx_valid;
+    logic             unused_rx_single;
 
     // Map beats to words
+    // A beat whose high half keeps nothing ends a frame as a single tile beat, which is the
+    // 256-to-128 rule. The receive port is 256 bits wide and needs no such mark.
     assign tx_word.data = ap_tx_i[ap].tdata;
     assign tx_word.keep = ap_tx_i[ap].tkeep;
     assign tx_word.last = ap_tx_i[ap].tlast;
@@ -65,6 +68,7 @@ module cld_region_wrap_stream
     assign tx_word.error = 1'b0;
     assign tx_word.peer = ap_tx_i[ap].tdest;
     assign ap_tx_ready_o[ap].tready = tx_ready;
+    assign unused_rx_single = rx_word.single;
 
     always_comb begin
       ap_rx_o[ap]        = '0;
