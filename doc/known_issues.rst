@@ -95,7 +95,7 @@ Weaknesses
   top passes only one report to the configuration block. UNROUTE then misses
   the overflow flag that the second report would have set.
 - A stream tile port sees a network reset through a synchronizer, so it can
-  accept beats in the first two or three tile cycles of the reset. They are
+  accept beats in the first five tile cycles of the reset. They are
   discarded with the rest of their frame, even a frame that starts in those
   cycles.
 - A stream sender whose packets reach a receiver that has no enabled receive

@@ -126,7 +126,7 @@ the raw flags.
        credits while it is high.
 
 Because the tile side sees a network reset through a synchronizer, beats
-can be accepted in the first two or three tile cycles of the reset. They are
+can be accepted in the first five tile cycles of the reset. They are
 discarded with the rest of their frame, even when that frame starts in
 those cycles, so you should not count on a frame offered at the very start of
 a network reset.

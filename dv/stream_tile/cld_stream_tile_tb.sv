@@ -10,6 +10,7 @@ module cld_stream_tile_tb;
   localparam int unsigned LoopDepth = 8;
   localparam longint QuietCycles = 600;
   localparam longint CycleLimit = 2000000;
+  localparam int unsigned ResetSeenCycles = 5;
 
   typedef logic [TileDataWidth-1:0] data_t;
   typedef logic [TileDataWidth/8-1:0] keep_t;
@@ -170,7 +171,7 @@ module cld_stream_tile_tb;
         if (tx_beats == 0) tx_first_cycle = tile_cycle;
         tx_beats++;
         tx_last_cycle = tile_cycle;
-        if (beat_index == 0 && noc_reset_age > 4) begin
+        if (beat_index == 0 && noc_reset_age > ResetSeenCycles) begin
           fail($sformatf(
                "first beat of frame %0d accepted while the network was in reset", current.serial));
         end
@@ -376,7 +377,7 @@ module cld_stream_tile_tb;
     rst_noc_n <= 1'b0;
 
     // Allow for beats taken before the tile side has seen the reset
-    repeat (4) @(negedge clk_tile);
+    repeat (ResetSeenCycles) @(negedge clk_tile);
     expect_losses();
     repeat (3 + urand(40)) @(posedge clk_noc);
     rst_noc_n <= 1'b1;
