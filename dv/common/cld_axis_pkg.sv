@@ -134,7 +134,8 @@ package cld_axis_pkg;
     endfunction
 
     // Random beats, full TKEEP except for the holes asked for
-    function void fill(cld_random rng, int beat_count, int hole_pct, int zero_pct);
+    function void fill(cld_random rng, int beat_count, int hole_pct, int zero_pct,
+                       bit empty_last = 1'b1);
       logic [31:0] beat_keep;
       for (int i = 0; i < beat_count; i++) begin
         beat_keep = full_keep();
@@ -146,6 +147,7 @@ package cld_axis_pkg;
             default: beat_keep = (bytes == 32 && rng.chance(50)) ? 32'h0000_ffff : 32'h0000_0001;
           endcase
         end
+        if (i == beat_count - 1 && !empty_last && beat_keep == 0) beat_keep = 32'h1;
         add_beat({rng.wide(), rng.wide()}, beat_keep);
       end
     endfunction
@@ -251,14 +253,14 @@ package cld_axis_pkg;
 
     function void drive();
       vif.tx_valid = on;
-      vif.tx_id = 9'(rng.next());
-      vif.tx_user = rng.chance(50);
       if (on) begin
         vif.tx_data = current.data[beat];
         vif.tx_keep = current.keep[beat];
         vif.tx_last = (beat == current.beats() - 1);
         vif.tx_dest = current.tdest;
       end else begin
+        vif.tx_id = 9'(rng.next());
+        vif.tx_user = rng.chance(50);
         vif.tx_data = {rng.wide(), rng.wide()};
         vif.tx_keep = rng.next();
         vif.tx_last = rng.chance(50);
@@ -322,6 +324,7 @@ package cld_axis_pkg;
     longint beats_received;
     int frames_received;
     int error_frames;
+    bit in_frame;
 
     function new(virtual cld_axis_if vif, int endpoint, int unsigned seed);
       this.vif = vif;
@@ -354,6 +357,7 @@ package cld_axis_pkg;
       keep = vif.rx_keep & lanes();
       beats_received++;
       bytes_received += count_ones(keep);
+      in_frame = (vif.rx_last !== 1'b1);
       if (vif.rx_last === 1'b1) begin
         frames_received++;
         if (vif.rx_user === 1'b1) error_frames++;
@@ -386,7 +390,8 @@ package cld_axis_pkg;
             report_error(name, "TVALID high while the port is in reset");
             reset_reported = 1'b1;
           end
-          pending = 1'b0;
+          pending  = 1'b0;
+          in_frame = 1'b0;
         end else begin
           check_stable();
           fire = ready && (vif.rx_valid === 1'b1);

@@ -527,6 +527,17 @@ static int first_difference(const endpoint_t *ep, int count, int subset_last) {
   return -1;
 }
 
+/* Print TKEEP of every received and expected beat */
+static void show_keeps(const endpoint_t *ep, int count) {
+  if (errors > PRINT_LIMIT) return;
+  printf("  received TKEEP:");
+  for (int i = 0; i < count; i++) printf(" %0*x", ep->bytes / 4, ep->rx_keep[i]);
+  printf("\n  expected TKEEP:");
+  for (int i = 0; i < converted.beats; i++) printf(" %0*x", ep->bytes / 4, converted.keep[i]);
+  printf("\n");
+  fflush(stdout);
+}
+
 static void match_frame(int endpoint) {
   endpoint_t *ep = &endpoints[endpoint];
   char text[400];
@@ -599,6 +610,7 @@ static void match_frame(int endpoint) {
                name, diff, ep->rx_keep[diff], converted.keep[diff]);
     }
     failf(text);
+    show_keeps(ep, data_beats);
     pop(queue);
     free(frame);
     return;

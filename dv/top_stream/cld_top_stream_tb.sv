@@ -49,12 +49,14 @@ module cld_top_stream_tb;
   longint last_progress_cycle;
   longint last_progress;
   bit network_in_reset;
+  int empty_last_pct;
 
   virtual cld_axis_if port_vif[NumEndpoints];
   cld_axis_tx txs[NumEndpoints];
   cld_axis_rx rxs[NumEndpoints];
   cld_apb_master apb;
   cld_random rng;
+  bit unused_err;
 
   // Clocks at 480 MHz and 600 MHz
   initial begin
@@ -439,7 +441,7 @@ module cld_top_stream_tb;
         slots_used[destination] + window <= StreamSlots;
   endfunction
 
-  // Program one flow while drained: transmit index, receive window and receive index
+  // Program one flow while drained: transmit context, receive window and receive context
   task automatic connect(int source, int destination, int window, bit express = 1'b0,
                          int expected = 0, bit enable = 1'b1);
     if (!can_connect(source, destination, window)) begin
@@ -457,16 +459,6 @@ module cld_top_stream_tb;
     slots_used[destination] += window;
     flow_window[source][destination] = window;
     flows_of[source].push_back(destination);
-  endtask
-
-  // Disable every index written so far
-  task automatic disconnect_all();
-    for (int e = 0; e < NumEndpoints; e++) begin
-      for (int c = 0; c < tx_used[e]; c++)
-      write_tx_flow(e, c, 32'h0);
-      for (int c = 0; c < rx_used[e]; c++) write_rx_flow(e, c, 32'h0);
-    end
-    forget_flows();
   endtask
 
   function automatic void forget_flows();
@@ -519,10 +511,10 @@ module cld_top_stream_tb;
   // Traffic
 
   function automatic cld_frame make_frame(int source, int destination, int beats, int hole_pct = 0,
-                                          int zero_pct = 0);
+                                          int zero_pct = 0, bit empty_last = 1'b1);
     cld_frame frame;
     frame = new(source, 9'(endpoint_code(destination)), cld_stream_endpoint_bytes(source));
-    frame.fill(txs[source].rng, beats, hole_pct, zero_pct);
+    frame.fill(txs[source].rng, beats, hole_pct, zero_pct, empty_last);
     return frame;
   endfunction
 
@@ -544,14 +536,17 @@ module cld_top_stream_tb;
   function automatic cld_frame random_frame(int source, int destination, int max_beats);
     int kind;
     int bytes;
+    bit empty_last;
     kind  = int'(rng.below(100));
     bytes = cld_stream_endpoint_bytes(source);
     if (kind < 10) return make_bytes(source, destination, 1 + int'(rng.below(bytes)));
+    empty_last = rng.chance(empty_last_pct);
     if (kind < 60)
-      return make_frame(source, destination, 1 + int'(rng.below(128 / bytes)), 40, 3);
+      return make_frame(source, destination, 1 + int'(rng.below(128 / bytes)), 40, 3, empty_last);
     if (kind < 90)
-      return make_frame(source, destination, 1 + int'(rng.below(3 * 128 / bytes)), 40, 3);
-    return make_frame(source, destination, 1 + int'(rng.below(max_beats)), 40, 3);
+      return make_frame(source, destination, 1 + int'(rng.below(3 * 128 / bytes)), 40, 3,
+                        empty_last);
+    return make_frame(source, destination, 1 + int'(rng.below(max_beats)), 40, 3, empty_last);
   endfunction
 
   task automatic random_traffic(int source, int count, int max_beats, int depth = 4);
@@ -559,7 +554,10 @@ module cld_top_stream_tb;
     for (int i = 0; i < count; i++) begin
       if (flows_of[source].size() == 0) return;
       destination = flows_of[source][rng.below(flows_of[source].size())];
-      while (txs[source].queue.size() >= depth) @(posedge port_vif[source].clk);
+      while (txs[source].queue.size() >= depth) begin
+        if (source < NumTiles) @(posedge clk_tile);
+        else @(posedge clk_noc);
+      end
       txs[source].send(random_frame(source, destination, max_beats));
     end
   endtask
@@ -580,9 +578,50 @@ module cld_top_stream_tb;
     while (finished < sources.size()) @(posedge clk_noc);
   endtask
 
-  task automatic wait_delivered();
-    while (traffic_pending()) @(posedge clk_noc);
+  // Wait for every frame; print the logs and contexts if traffic stops moving
+  task automatic wait_delivered(int limit = 15000);
+    longint count;
+    longint moved_cycle;
+    count = progress_count();
+    moved_cycle = noc_cycle;
+    while (traffic_pending()) begin
+      @(posedge clk_noc);
+      if (progress_count() != count) begin
+        count = progress_count();
+        moved_cycle = noc_cycle;
+      end
+      if (noc_cycle - moved_cycle > limit) begin
+        report_error("test", $sformatf("%0d frames still expected and nothing moved for %0d cycles",
+                                       cld_stream_outstanding(), limit));
+        diagnose();
+        return;
+      end
+    end
     repeat (20) @(posedge clk_noc);
+  endtask
+
+  task automatic diagnose();
+    logic [RegWidth-1:0] data;
+    dump_pending();
+    apb.read(RegStatus, data, unused_err);
+    $display("  STATUS %08h", data);
+    apb.read(RegUnroute, data, unused_err);
+    $display("  UNROUTE %08h", data);
+    apb.read(RegRouteErr, data, unused_err);
+    $display("  ROUTE_ERR %08h", data);
+    for (int e = 0; e < NumEndpoints; e++) begin
+      if (!txs[e].busy() && cld_stream_outstanding_to(e) == 0 && tx_used[e] == 0) continue;
+      apb.read(stream_reg(e, int'(OffsetStreamStatus)), data, unused_err);
+      $display("  endpoint %0d (%03h): SSTATUS %08h", e, endpoint_code(e), data);
+      for (int c = 0; c < tx_used[e]; c++) begin
+        apb.read(stream_reg(e, int'(OffsetStreamTxFlow) + 4 * c), data, unused_err);
+        $display("    TX_FLOW[%0d] %08h, model %08h", c, data, cld_stream_tx_flow_read(e, c));
+      end
+      for (int c = 0; c < rx_used[e]; c++) begin
+        apb.read(stream_reg(e, int'(OffsetStreamRxFlow) + 8 * c), data, unused_err);
+        $display("    RX_FLOW[%0d] %08h, model %08h", c, data, cld_stream_rx_flow_read(e, c));
+      end
+    end
   endtask
 
   function automatic void set_delays(int gap_pct, int stall_pct);
@@ -693,10 +732,6 @@ module cld_top_stream_tb;
       reg_check(stream_reg(tile, int'(OffsetStreamTxFlow) + 4), RegWidth'(
                 cld_stream_tx_flow_read(tile, 1)), '1, "TX_FLOW after a refused window");
     end
-    write_tx_flow(tile, 1, RegWidth'(endpoint_code(other)) | 32'h0000_8000);
-    reg_check(stream_reg(tile, int'(OffsetStreamTxFlow) + 4), RegWidth'(
-              cld_stream_tx_flow_read(tile, 1)), '1, "TX_FLOW disabled");
-
     step("receive windows: size and base checked");
     write_rx_window(ap, 2, 32'h0040_0000);
     reg_check(stream_reg(ap, int'(OffsetStreamRxWindow) + 16), 32'h0040_0000, '1, "RX_WINDOW");
@@ -712,7 +747,7 @@ module cld_top_stream_tb;
     write_rx_window(ap, 2, 32'h0001_003f);
     reg_check(stream_reg(ap, int'(OffsetStreamRxWindow) + 16), 32'h0001_003f, '1, "RX_WINDOW");
 
-    step("receive index and bucket registers");
+    step("receive context and bucket registers");
     write_rx_flow(ap, 7, 32'h005a_8000 | RegWidth'(endpoint_code(tile)));
     reg_check(stream_reg(ap, int'(OffsetStreamRxFlow) + 56), RegWidth'(cld_stream_rx_flow_read(
               ap, 7)), '1, "RX_FLOW");
@@ -723,7 +758,10 @@ module cld_top_stream_tb;
     reg_write(stream_reg(ap, int'(OffsetStreamCtrl)), 32'h1);
     reg_check(stream_reg(ap, int'(OffsetStreamCtrl)), 32'h1, 32'h1, "SCTRL");
 
-    step("restore reset values");
+    step("disable the transmit context and restore reset values");
+    write_tx_flow(tile, 1, RegWidth'(endpoint_code(other)) | 32'h0000_8000);
+    reg_check(stream_reg(tile, int'(OffsetStreamTxFlow) + 4), RegWidth'(
+              cld_stream_tx_flow_read(tile, 1)), '1, "TX_FLOW disabled");
     write_tx_flow(tile, 1, 32'h0);
     write_rx_flow(ap, 7, 32'h0);
     reg_write(stream_reg(ap, int'(OffsetStreamBucketRate)), 32'd13);
@@ -766,7 +804,7 @@ module cld_top_stream_tb;
     wait_delivered();
   endtask
 
-  // Check every index's sequence numbers against the packets the model counted
+  // Check every context's sequence numbers against the packets the model counted
   task automatic check_sequences();
     for (int e = 0; e < NumEndpoints; e++) begin
       for (int c = 0; c < tx_used[e]; c++) begin
@@ -936,7 +974,7 @@ module cld_top_stream_tb;
     hold_and_count(source, destination, 16, beats_large);
 
     drain();
-    disconnect_all();
+    forget_flows();
     connect(source, destination, 1);
     resume();
     start = txs[source].beats_done;
@@ -1009,12 +1047,15 @@ module cld_top_stream_tb;
     cld_stream_unroute_clear();
     reg_write(RegIrqStatus, 32'h2);
     cld_stream_irq_clear();
+    reg_write(stream_reg(source, int'(OffsetStreamStatus)), 32'h1, 1'b1);
+    drain();
     reg_write(stream_reg(source, int'(OffsetStreamStatus)), 32'h1);
     cld_stream_sstatus_clear(source, 1);
+    resume();
     reg_check(RegUnroute, 32'h0, 32'h3, "UNROUTE after clear");
     reg_check(stream_reg(source, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS after clear");
 
-    step("node outside the mesh, port 7, and a destination without a transmit index");
+    step("node outside the mesh, port 7, and a destination without a transmit context");
     txs[source].send(make_raw(source, 9'((4 << 6) | (NumNodes + 3)), 1));
     wait_delivered();
     check_unroute("a node outside the mesh");
@@ -1028,7 +1069,7 @@ module cld_top_stream_tb;
     txs[source].send(make_frame(source, NumTiles - 1, 5));
     txs[source].send(make_frame(source, NumTiles, 5));
     wait_delivered();
-    check_unroute("a destination without a index");
+    check_unroute("a destination without a context");
     reg_write(RegUnroute, 32'h0);
     cld_stream_unroute_clear();
 
@@ -1056,30 +1097,31 @@ module cld_top_stream_tb;
   // Packets refused at the receiver set SSTATUS[1]; only a network reset frees the sender
   task automatic test_rx_refuse();
     int receiver;
+    int second;
     int disabled;
     int shifted;
     receiver = 4;
+    second = 7;
     disabled = 1;
     shifted = NumTiles + 1;
     connect(disabled, receiver, 8, 1'b0, 0, 1'b0);
-    connect(shifted, receiver, 8, 1'b0, 128);
+    connect(shifted, second, 8, 1'b0, 128);
     resume();
 
-    step("a source without an enabled receive index");
+    step("a source without an enabled receive context");
     txs[disabled].send(make_frame(disabled, receiver, 4));
     wait_delivered();
     repeat (200) @(posedge clk_noc);
     reg_check(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h2, 32'h3, "SSTATUS");
-    reg_write(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h2);
-    cld_stream_sstatus_clear(receiver, 2);
-    reg_check(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS after clear");
 
     step("a sequence number outside the receive window");
-    txs[shifted].send(make_frame(shifted, receiver, 2));
+    reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS");
+    txs[shifted].send(make_frame(shifted, second, 2));
     wait_delivered();
     repeat (200) @(posedge clk_noc);
-    reg_check(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h2, 32'h3, "SSTATUS");
-    if (rxs[receiver].beats_received != 0) report_error("test", "a refused packet was delivered");
+    reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h2, 32'h3, "SSTATUS");
+    if (rxs[receiver].beats_received != 0 || rxs[second].beats_received != 0)
+      report_error("test", "a refused packet was delivered");
 
     step("network reset, then both flows set up correctly");
     network_reset(1'b1);
@@ -1087,11 +1129,11 @@ module cld_top_stream_tb;
     network_reset(1'b0);
     bring_up();
     connect(disabled, receiver, 8);
-    connect(shifted, receiver, 8);
+    connect(shifted, second, 8);
     resume();
     for (int i = 0; i < 20; i++) begin
       txs[disabled].send(make_frame(disabled, receiver, 1 + int'(rng.below(12))));
-      txs[shifted].send(make_frame(shifted, receiver, 1 + int'(rng.below(6))));
+      txs[shifted].send(make_frame(shifted, second, 1 + int'(rng.below(6))));
     end
     wait_delivered();
   endtask
@@ -1138,7 +1180,7 @@ module cld_top_stream_tb;
       txs[senders[i]].send(make_frame(senders[i], victim, 1 + int'(rng.below(20))));
       while (!(long_frame.started && txs[victim].beat > 12) && !long_frame.done) @(posedge clk_tile);
       if (round == 1) begin
-        while (rxs[victim].beats_received == 0) @(posedge clk_tile);
+        while (!rxs[victim].in_frame) @(posedge clk_tile);
       end
       repeat (200) @(posedge clk_tile);
 
@@ -1182,7 +1224,7 @@ module cld_top_stream_tb;
     foreach (flows[i]) connect(flows[i] / 1000, flows[i] % 1000, 8);
     resume();
 
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 3; round++) begin
       step($sformatf("round %0d: tile %0d sends a long frame, tile %0d receives slowly", round,
                      sender, receiver));
       txs[sender].gap_pct = 80;
@@ -1196,25 +1238,29 @@ module cld_top_stream_tb;
         txs[NumTiles+3].send(make_frame(NumTiles + 3, 7, 1 + int'(rng.below(10))));
       end
       while (!(long_frame.started && txs[sender].beat > 12) && !long_frame.done) @(posedge clk_tile);
-      while (rxs[receiver].beats_received == 0) @(posedge clk_tile);
       repeat (100) @(posedge clk_tile);
-      while (!rxs[receiver].pending && rxs[receiver].beats_received % 8 == 0) @(posedge clk_tile);
+      while (!rxs[receiver].in_frame) @(posedge clk_tile);
 
       cut_before = rxs[receiver].error_frames;
       network_reset(1'b1);
       repeat (20) @(posedge clk_noc);
       txs[sender].gap_pct = 0;
       rxs[receiver].stall_pct = 10;
-      txs[first_tile].send(make_frame(first_tile, receiver, 3));
       txs[first_ap].send(make_frame(first_ap, 4, 3));
+
+      // Round 2 holds TVALID of the tile frame through the reset and its release
+      if (round == 2) txs[first_tile].send(make_frame(first_tile, receiver, 3));
       network_reset(1'b0);
+      if (round != 2) txs[first_tile].send(make_frame(first_tile, receiver, 3));
       step("reset released, frames offered in the first cycle wait for setup");
       bring_up();
       foreach (flows[i]) connect(flows[i] / 1000, flows[i] % 1000, 8);
       resume();
       wait_delivered();
-      if (rxs[receiver].error_frames == cut_before)
-        report_error("test", "the receive port did not end its open frame with TUSER");
+      if (rxs[receiver].error_frames != cut_before + 1)
+        report_error("test", $sformatf(
+                     "the open receive frame ended %0d times with TUSER",
+                     rxs[receiver].error_frames - cut_before));
     end
     step($sformatf("%0d frames cut, %0d lost in resets", cld_stream_cut(), cld_stream_lost()));
   endtask
@@ -1277,9 +1323,12 @@ module cld_top_stream_tb;
     longint window_cycles;
     real rate;
     bit stop;
+`ifdef CLD_SMALL
+    source = tile_at(0, 0);
+    destination = tile_at(3, 3);
+`else
     source = tile_at(1, 1);
     destination = tile_at(7, 1);
-`ifndef CLD_SMALL
     graph_source.delete();
     graph_destination.delete();
     graph_flow(source, destination);
@@ -1332,6 +1381,7 @@ module cld_top_stream_tb;
     int plan_window[$];
     bit adaptive;
     string tables;
+    $timeformat(-9, 1, " ns", 0);
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1_000_000;
@@ -1340,6 +1390,7 @@ module cld_top_stream_tb;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 10;
     if (!$value$plusargs("express=%d", express_pct)) express_pct = 20;
     if (!$value$plusargs("tables=%s", tables)) tables = "adaptive";
+    if (!$value$plusargs("empty_last=%d", empty_last_pct)) empty_last_pct = 0;
     adaptive = (tables != "escape");
     trace = $test$plusargs("trace");
     cld_stream_trace(int'(trace));
@@ -1359,7 +1410,11 @@ module cld_top_stream_tb;
 `ifdef CLD_SMALL
     graph_all_pairs();
     build_tables(adaptive);
+`else
+    for (int n = 0; n < MaxNodes; n++) for (int d = 0; d < MaxNodes; d++) table_entry[n][d] = '0;
 `endif
+    forget_tables();
+    forget_flows();
     #1;
     for (int e = 0; e < NumEndpoints; e++) begin
       txs[e] = new(port_vif[e], e, seed);

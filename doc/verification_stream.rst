@@ -1,0 +1,273 @@
+Stream build verification
+=========================
+
+The stream build is verified at the ports of ``cld_noc_stream`` by one
+testbench, ``cld_top_stream_tb``, built twice in the same way as the memory
+build's top-level testbench. The small build (``dv/top_stream_small``) uses
+``CldSmallCfg``, a 4x4 mesh with one 2x2 region, 12 tiles and 8 access points,
+and carries the directed, random and reset tests. The default build
+(``dv/top_stream``) uses ``CldDefaultCfg`` with 56 tiles and 14 access points
+for a smoke test and the bandwidth measurement. Both folders share the source
+in ``dv/top_stream`` and ``dv/common`` and differ only in the ``CLD_SMALL``
+define of their ``tb.f``.
+
+Testbench
+---------
+
+Every endpoint has a transmit model and a receive model, and one APB master
+programs the registers. The models are classes in ``dv/common/cld_axis_pkg.sv``
+that reach the ports through ``cld_axis_if`` in ``dv/common/cld_axis_if.sv``.
+A tile port uses the low half of the 256-bit fields. Tile models run on the
+tile clock and access-point models on the network clock. Each model drives 1 ps
+after the rising edge and samples at the falling edge, and it reports a
+handshake to the model in the cycle it samples it.
+
+.. list-table:: Bus-functional models
+   :header-rows: 1
+
+   * - Model
+     - Behaviour
+   * - ``cld_axis_tx``
+     - AXI4-Stream master. It sends queued frames with TVALID gaps set in
+       percent, holds every beat until TREADY, and drives random TID, TUSER
+       and idle payload to show that the port ignores them. It reports an
+       error when a beat is taken while its own domain is in reset, or when a
+       tile port takes the first beat of a new frame more than three tile
+       cycles into a network reset.
+   * - ``cld_axis_rx``
+     - AXI4-Stream slave with TREADY stalls set in percent, and a hold that
+       keeps TREADY low. It checks that a waiting beat is held stable until
+       taken and that TVALID stays low while its port is in reset.
+   * - ``cld_apb_master``
+     - APB4 master from the memory build's models.
+
+The routing tables come from the C model. The small build builds them from a
+graph with a flow in each direction between every two endpoints, the data in
+the request class and the credits back in the response class, and it loads
+every entry. The default build builds them from a graph of the flows that its
+test uses, so that it loads only the few hundred entries that those flows
+reach. Adaptive tables are used unless ``+tables=escape`` is given.
+
+Reference model
+---------------
+
+The stream model is ``dv/model/cld_stream.c``. It takes the endpoint numbering
+from the topology model, keeps every transmit and receive context as software
+wrote it, and follows every frame from its first accepted beat to its
+delivery.
+
+When a transmit port accepts the TLAST of a frame, the model applies the
+destination check of the specification in its order (node, port, request
+entry at the source router, transmit context). A discarded frame updates the
+predicted UNROUTE record, the unroutable bit of IRQ_STATUS and SSTATUS[0] of
+the source. A frame that passes is cut into packets of eight tile beats or
+four access-point beats, and each packet takes the context's next sequence
+number. A packet whose receiver has no enabled context for the source, or
+whose sequence number lies outside the receive window, is refused and sets
+SSTATUS[1] at the receiver. Every other frame is queued on its flow in the
+form the receive port must show, after the width conversion of the
+specification.
+
+A receive port must deliver the frame at the head of the flow that its TID
+names, with the same number of beats, the same TKEEP and the same kept bytes.
+A beat of another source inside a frame, a TDEST other than the receiving
+endpoint, and TUSER on any beat other than an empty last beat are errors.
+
+Resets make some frames unpredictable. At each edge of a reset, every frame
+that is not yet delivered and whose source or destination is in the reset
+domain is marked at risk. A frame at risk may be delivered whole, delivered
+as a prefix followed by an empty beat with TUSER and TLAST, or not at all. A
+frame that is not at risk must arrive whole and in order. Frames whose TLAST
+is accepted between a network reset and the next clearing of DRAIN are judged
+only when DRAIN is cleared, against the contexts written by then.
+
+After a network reset every context, route and log in the model returns to its
+reset value, and the testbench loads the tables and writes the flows again.
+
+Checks in every run
+-------------------
+
+- Every frame that is not at risk arrives whole, once, in flow order.
+- No frame arrives that was not sent, and no frame arrives at another endpoint.
+- A run ends when no traffic is pending. A watchdog fails the run when traffic
+  is pending and no beat has moved for 20,000 network cycles, and
+  ``+max_cycles`` (1,000,000 by default) limits its length.
+- Every run ends with a line that contains PASS or FAIL, and a failing run
+  exits non-zero.
+
+Running the tests
+-----------------
+
+``make test`` builds ``dv/top_stream_small`` and runs its list with random
+initial state and seed 1. The default build's list is ``measure.txt``, run by
+``make measure``, because the 8x8 build takes a long time. To run one test by
+hand, you build the folder and pass the test's plusargs.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert --x-initial unique --x-assign unique \
+     -Wno-fatal -Wno-lint -Wno-style -f dv/top_stream_small/tb.f \
+     -Mdir build/top_stream_small -o Vtb
+   build/top_stream_small/Vtb +verilator+rand+reset+2 +verilator+seed+1 +test=random +seed=2
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+test=``
+     - ``smoke``
+     - Test to run
+   * - ``+seed=``
+     - 1
+     - Seed of every model's generator
+   * - ``+count=``
+     - 30
+     - Random frames per endpoint, or frames of the long flow in ``order_wraps``
+   * - ``+gap=``, ``+stall=``
+     - 10, 10
+     - TVALID gaps and TREADY stalls in percent on every port
+   * - ``+express=``
+     - 20
+     - Share of random flows marked express
+   * - ``+empty_last=``
+     - 0
+     - Share of random frames whose last beat may have TKEEP all zero
+   * - ``+tables=``
+     - ``adaptive``
+     - ``adaptive`` or ``escape``
+   * - ``+max_cycles=``
+     - 1,000,000
+     - Network-cycle limit
+   * - ``+trace``
+     - off
+     - Print every beat and every frame decision of the model
+
+Tests
+-----
+
+Every test except ``registers`` first waits for STATUS.DRAINED, loads the
+tables, writes the contexts of its flows while drained and then clears DRAIN.
+A flow gets a transmit context at its source and a receive context and window
+at its destination, with the windows of one receiver placed one after another
+in its 64 slots.
+
+.. list-table:: Small configuration (``dv/top_stream_small``)
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``registers``
+     - Reset values of the stream registers of a tile block and an
+       access-point block, PSLVERR for a block whose port has no endpoint,
+       refusal of flow and control writes while not drained, every window
+       size from 1 to 64 taken, and sizes 3, 5, 6, 12, 48, 65 and 127 refused
+       with PSLVERR and no change for TX_FLOW and RX_WINDOW (finding R5). A
+       receive window whose base plus size passes 64 is refused. The next
+       sequence number of TX_FLOW reads 0 after a write.
+   * - ``smoke``
+     - Four frames on a flow from every tile to another tile, from every tile
+       to an access point, from every access point to a tile, and between two
+       access points.
+   * - ``frames``
+     - Frames of 1 to 1,024 bytes, of 1 to 20 beats with a hole at the end
+       and with empty beats inside, and with the last beat empty, half empty
+       in either half, on a tile-to-tile, tile-to-access-point,
+       access-point-to-tile and access-point-to-access-point flow. After the
+       run the next sequence number of every transmit context and the
+       expected sequence number of every receive context must equal the
+       model's packet count.
+   * - ``order_wraps``
+     - 1,000 frames of one or two packets from tile (0,0) to tile (3,3) with
+       window 64, and the reverse flow with window 1, beside random traffic
+       on the other endpoints. PATIENCE is 1 and the receiver stalls 20% of
+       cycles, so packets take both sides of the region and both VC kinds.
+       The long flow must pass at least three sequence wraps, and the
+       sequence numbers are compared with the model afterwards.
+   * - ``fan_in``
+     - Five tiles and three access points send up to 40-beat frames to one
+       tile with windows of 8, which fill its 64 slots. The receiver stalls
+       60% of cycles and stops for 600 tile cycles four times. The receive
+       port must deliver one frame at a time.
+   * - ``window``
+     - With the receiver held, the sender with window 16 and then with
+       window 1 must stop moving. It must have placed at least its window of
+       packets, and the window-16 sender must have placed 13 to 17 packets
+       more than the window-1 sender. Then 100 packets pass through a window
+       of 1, which needs every credit to return.
+   * - ``bad_tdest``
+     - TDEST with a live node and a port that leads to another router, a node
+       under the region, a node outside the mesh, port 7, a destination
+       without a transmit context, and a destination whose request entry
+       was cleared at the source router (finding S6). Each frame is consumed
+       and dropped and the next good frame arrives. UNROUTE, its overflow
+       bit, IRQ_STATUS bit 1, ``irq_o`` and SSTATUS[0] match the model, and
+       ROUTE_ERR stays clear. A write that clears SSTATUS is refused until the
+       network is drained.
+   * - ``rx_refuse``
+     - A flow into one tile whose receive context is disabled, and a flow
+       into another tile whose expected sequence number is 128 ahead. Nothing
+       is delivered and SSTATUS[1] is set at each receiver. Refused packets
+       return no credit, so the network can no longer drain. It is reset, and
+       both flows then work.
+   * - ``tile_reset``
+     - Tile 5 is reset while it sends a 60-beat frame, first with its
+       receiver held and packets buffered for it, then while it receives
+       slowly. Other endpoints keep running. The frame it was sending must end
+       at its receiver with one TUSER beat, a frame is offered in the first
+       tile cycle after the reset ends, and later frames to tile 5 must all
+       arrive, which needs the credits of the discarded packets.
+   * - ``network_reset``
+     - The network is reset while a tile sends a 60-beat frame and another
+       tile receives a frame slowly, twice. The open receive frame must end
+       with TUSER. A tile and an access point offer a frame in the first cycle
+       after the reset ends, and both must arrive once the tables and flows
+       are written again and DRAIN is cleared.
+   * - ``drain_rewrite``
+     - DRAIN is set while random traffic flows. After STATUS.DRAINED reads 1
+       and 200 more cycles, no receive port may deliver a beat for 300
+       cycles. Every table is then rewritten with escape-only routes and
+       traffic resumes.
+   * - ``bandwidth``
+     - Back-to-back 128-byte frames from tile (0,0) to tile (3,3), six hops,
+       window 16, measured as in the default build.
+   * - ``random_seed1``, ``random_seed2``
+     - Three random flows from each endpoint with windows of 2 to 16 and a
+       fifth of them express, SCTRL[0] set at half the endpoints, and 30
+       frames per endpoint of one byte to 64 beats with TKEEP holes and a few
+       empty beats. An empty last beat is left to ``frames`` unless
+       ``+empty_last`` asks for it.
+   * - ``random_escape``
+     - The same on escape-only tables.
+   * - ``backpressure``
+     - Random traffic with 50% TVALID gaps and TREADY stalls on every port.
+
+.. list-table:: Default configuration (``dv/top_stream``, ``make measure``)
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - Four frames on nine flows among tiles 0, 18, 36 and 55 and access
+       points of both regions.
+   * - ``bandwidth``
+     - One flow of back-to-back 128-byte frames from the tile at (1,1) to the
+       tile at (7,1), six hops, with window 16 and no stalls. Receive-port
+       bytes are counted over 8,000 tile cycles after 3,000 cycles of
+       warm-up, and the figure is printed. The test fails below 14.4 bytes
+       per tile cycle (90% of 9.6 GB/s).
+
+Limits
+------
+
+- Reordering inside the network cannot be seen at the ports. The
+  ``order_wraps`` test provokes it with adaptive routes, a short patience and
+  cross traffic, but it does not show how many packets arrived out of order.
+- The second line of defence of finding S6, a router that sinks a head with
+  a wrong destination port, cannot be reached from the ports, because the
+  transmit check drops such frames first. The router's own tests cover it.
+- The model does not follow window credits. A flow that loses credits shows
+  up as a stall and the watchdog ends the run.
+- In ``window``, the buffering between the two ports is unknown, so only the
+  difference between two window sizes is checked exactly.
