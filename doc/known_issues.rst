@@ -107,5 +107,5 @@ Weaknesses
   a packet of another flow from the same endpoint.
 - The stream network side sustains one 128-byte frame per 6.25 cycles in its
   unit testbench (``stream_net/bandwidth``), where the target is one per 6.4.
-  One VC alone carries at most four flits per five cycles, so the margin is
-  small and the figure has been measured only against the link model.
+  One VC alone carries at most four flits per five cycles in that link model,
+  so the margin is small.

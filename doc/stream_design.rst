@@ -286,6 +286,8 @@ dv/run_suite.sh stream_net``.
    * - ``drain``
      - DRAIN set three times in mid-traffic, no new frame started, idle
        reached with an empty network, traffic resumed
+   * - ``drain_reset``, ``drain_reset_seed2``
+     - As ``drain``, with a tile-side reset while the network drains
    * - ``side_reset``, ``side_reset_seed2``, ``side_reset_seed3``
      - Eight endpoint-side resets of a tile in mid-traffic, cut frames ending
        in an error beat, the next frames delivered whole, all credits returned

@@ -839,10 +839,23 @@ module cld_stream_net_tb;
       express_start = cycles;
 
       case (test_name)
-        "drain": begin
+        "drain", "drain_reset": begin
           repeat (3) begin
             repeat (300 + $urandom_range(300)) @(posedge clk);
             $display("[%0d] %s: DRAIN set in mid-traffic", cycles, test_name);
+            if (test_name == "drain_reset") begin
+              // Reset a tile side while the network drains
+              int target;
+              cfg_req.drain <= 1'b1;
+              repeat ($urandom_range(20)) @(posedge clk);
+              target = $urandom_range(1);
+              $display("[%0d] %s: endpoint %0d side reset", cycles, test_name, target);
+              side_reset[target] <= 1'b1;
+              allow_skip[target] = 1;
+              repeat (1 + $urandom_range(30)) @(posedge clk);
+              side_reset[target] <= 1'b0;
+              reset_end[target] = cycles + 1;
+            end
             drain_and_check();
             repeat ($urandom_range(50)) @(posedge clk);
             cfg_req.drain <= 1'b0;
