@@ -194,8 +194,9 @@ at a reset may be lost or arrive as a prefix followed by the empty TUSER
 beat, but never as a tail that starts a new frame. Every frame offered after
 the reset has passed the tile side's synchronizer must arrive whole, and
 neither port may accept or offer a transfer while the tile reset is
-asserted. The ports are 128 bits wide, so the network-side conversions of the
-access points are covered by the top-level tests.
+asserted. The ``wide_words`` test instead sends words from the model, as they arrive
+from a 256-bit access point. The access-point ports themselves are covered by
+the top-level tests.
 
 You run the list with ``dv/run_suite.sh stream_tile`` or as part of
 ``make test``. Each test prints its frame counts and ends with PASS or FAIL.
@@ -214,6 +215,11 @@ You run the list with ``dv/run_suite.sh stream_tile`` or as part of
    * - ``bandwidth``
      - 300 frames of 8 beats without stalls. The transmit port must take at
        least 0.98 beats per tile cycle, and it took 1.00 in the last run.
+   * - ``wide_words``
+     - 300 frames of 1 to 6 words sent by the network model as an access
+       point's network side delivers them, with the single mark on a last
+       word whose high half keeps nothing and some frames ended by an error
+       word. Every tile beat is checked against the 256-to-128 rule.
    * - ``net_reset``
      - Six network resets of 3 to 42 network cycles under random traffic,
        each followed by a frame offered in the first tile cycle after the

@@ -80,6 +80,7 @@ module cld_stream_tile_tb;
   int loop_valid_pct;
   int max_beats;
   bit losses_allowed;
+  bit wide_source;
 
   // Device under test
   cld_tile_axis_t tx;
@@ -313,6 +314,40 @@ module cld_stream_tile_tb;
     if (ended && rx_keep[beats] != '0) fail($sformatf("frame %0d: end beat keeps bytes", serial));
   endfunction
 
+  // Beats expected from words that the network model sends on its own
+  typedef struct {
+    data_t data;
+    keep_t keep;
+    bit last;
+    bit user;
+    cld_endpoint_t source;
+  } beat_s;
+
+  beat_s wide_expected[$];
+
+  function automatic void check_wide_beat();
+    beat_s beat;
+    if (wide_expected.size() == 0) begin
+      fail("beat received that was not sent");
+      return;
+    end
+    beat = wide_expected.pop_front();
+    if (rx.tdata != beat.data || rx.tkeep != beat.keep || rx.tlast != beat.last ||
+        rx.tuser != beat.user || rx.tid != beat.source) begin
+      fail($sformatf(
+           "beat keep %h last %0b user %0b id %h, expected keep %h last %0b user %0b id %h",
+           rx.tkeep,
+           rx.tlast,
+           rx.tuser,
+           rx.tid,
+           beat.keep,
+           beat.last,
+           beat.user,
+           beat.source
+           ));
+    end
+  endfunction
+
   always @(posedge clk_tile or negedge rst_tile_n) begin
     if (!rst_tile_n) begin
       rx_ready <= '0;
@@ -329,7 +364,10 @@ module cld_stream_tile_tb;
         rx_last.push_back(rx.tlast);
         rx_source.push_back(rx.tid);
         if (rx.tuser && !rx.tlast) fail("error beat without TLAST");
-        if (rx.tlast) begin
+        if (wide_source) begin
+          check_wide_beat();
+          clear_rx();
+        end else if (rx.tlast) begin
           check_frame(1'b0);
           clear_rx();
         end
@@ -423,6 +461,64 @@ module cld_stream_tile_tb;
   endtask
 
   // Tests
+  // Send words as an access point's network side would deliver them
+  // A last word whose high half keeps nothing carries the single mark, as the region wrapper
+  // sets it, and an error word ends a frame with one empty beat.
+  task automatic test_wide_words();
+    wide_source = 1'b1;
+    tx_gap_pct  = 100;
+    wait (!side_reset);
+    repeat (300) begin
+      cld_endpoint_t source;
+      int words;
+      source = cld_endpoint_t'(urand(1 << EndpointWidth));
+      words  = 1 + urand(6);
+      for (int index = 0; index < words; index++) begin
+        cld_stream_word_t word;
+        beat_s beat;
+        bit last;
+        last = index == words - 1;
+        word.data = {
+          rand32(), rand32(), rand32(), rand32(), rand32(), rand32(), rand32(), rand32()
+        };
+        case (urand(
+            10
+        ))
+          0: word.keep = '0;
+          1: word.keep = {16'h0000, 16'(rand32())};
+          2, 3: word.keep = 32'(rand32());
+          default: word.keep = '1;
+        endcase
+        word.last  = last;
+        word.error = 1'b0;
+        word.peer  = source;
+        if (last && chance(10)) begin
+          word.data  = '0;
+          word.keep  = '0;
+          word.error = 1'b1;
+        end
+        word.single = last && !word.error && word.keep[31:16] == '0;
+        loop_words.push_back(word);
+        beat.source = source;
+        beat.user   = word.error;
+        beat.data   = word.data[127:0];
+        beat.keep   = word.keep[15:0];
+        beat.last   = last && (word.single || word.error);
+        wide_expected.push_back(beat);
+        if (!beat.last) begin
+          beat.data = word.data[255:128];
+          beat.keep = word.keep[31:16];
+          beat.last = last;
+          wide_expected.push_back(beat);
+        end
+      end
+    end
+    $display("[%0t] %0d beats expected from %0d words", $time, wide_expected.size(),
+             loop_words.size());
+    wait_quiet();
+    if (wide_expected.size() != 0) fail($sformatf("%0d beats never arrived", wide_expected.size()));
+  endtask
+
   task automatic test_frames();
     queue_frames(400);
   endtask
@@ -478,6 +574,7 @@ module cld_stream_tile_tb;
     loop_valid_pct = 80;
     max_beats = 20;
     losses_allowed = 1'b0;
+    wide_source = 1'b0;
     resets = 0;
     last_rx_cycle = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "frames";
@@ -504,6 +601,7 @@ module cld_stream_tile_tb;
         queue_frames(600);
       end
       "bandwidth": test_bandwidth();
+      "wide_words": test_wide_words();
       "net_reset": test_net_reset();
       "tile_reset": begin
         resets = 6;
