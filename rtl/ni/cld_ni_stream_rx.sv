@@ -170,7 +170,7 @@ module cld_ni_stream_rx
 
   assign distance = header.seq - expected_q[match_flow];
   assign in_window = distance < StreamSeqWidth'(flow_size_i[match_flow]);
-  // A 64-slot window wraps its mask to all ones, as it should.
+  // The mask of a 64-slot window wraps to all ones.
   assign match_mask = flow_size_i[match_flow][SlotWidth-1:0] - 1'b1;
   assign match_slot = flow_base_i[match_flow] + (header.seq[SlotWidth-1:0] & match_mask);
   assign accept = data_head && match_hit && in_window;
