@@ -187,16 +187,15 @@ Verification
 The testbench in ``dv/stream_tile`` drives ``cld_ni_stream_tile`` alone. A
 model of the network side sends every transmit word straight back on the
 receive path, with random stalls on both sides, so each frame returns to the
-tile that sent it. Every frame must come back beat for beat,
-and the testbench checks data, TKEEP, TLAST, TID, TDEST and TUSER of every
-received beat. In the reset tests a frame that was in flight
-at a reset may be lost or arrive as a prefix followed by the empty TUSER
-beat, but never as a tail that starts a new frame. Every frame offered after
-the reset has passed the tile side's synchronizer must arrive whole, and
-neither port may accept or offer a transfer while the tile reset is
-asserted. The ``wide_words`` test instead sends words from the model, as they arrive
-from a 256-bit access point. The access-point ports themselves are covered by
-the top-level tests.
+tile that sent it. Every frame must come back beat for beat, and the testbench
+checks data, TKEEP, TLAST, TID, TDEST and TUSER of every received beat. In the
+reset tests a frame that was in flight at a reset may be lost or arrive as a
+prefix followed by the empty TUSER beat, but never as a tail that starts a new
+frame. Every frame offered after the reset has passed the tile side's
+synchronizer must arrive whole, and neither port may accept or offer a
+transfer while the tile reset is asserted. The ``wide_words`` test instead
+sends words from the model, as they arrive from a 256-bit access point. The
+access-point ports themselves are covered by the top-level tests.
 
 You run the list with ``dv/run_suite.sh stream_tile`` or as part of
 ``make test``. Each test prints its frame counts and ends with PASS or FAIL.
