@@ -148,7 +148,8 @@ module cld_noc_stream
 
     // Combine the node's endpoints
     // At most one endpoint answers a node access, so the responses are ORed. Unroutable
-    // reports are taken tile first, then access points in index order, one per cycle.
+    // reports are taken tile first, then access points in index order. A second report in the
+    // same cycle is dropped, which costs only the overflow flag of the log.
     localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
 
     cld_cfgbus_rsp_t ap_rsp;
