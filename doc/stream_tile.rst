@@ -132,11 +132,13 @@ those cycles, so you should not count on a frame offered at the very start of
 a network reset.
 
 A 2-entry queue sits between each crossing and ``cld_ni_stream_net`` on the
-network side. A tile reset withdraws the crossing outputs asynchronously, and
+network side. A tile reset withdraws the crossing outputs without notice, and
 the queues hold a word offered to the network side until it is taken or until
-``side_reset_i`` rises, when they are flushed. The network side therefore
-never sees a word withdrawn while ``side_reset_i`` is low. The queues add one
-network cycle in each direction.
+``side_reset_i`` rises. They are flushed in that cycle only. A word that
+crosses after the crossings have reopened, while ``side_reset_i`` is still
+high, belongs to a new frame and waits in the queue. The network side
+therefore never sees a word withdrawn while ``side_reset_i`` is low. The
+queues add one network cycle in each direction.
 
 Region wrapper
 --------------

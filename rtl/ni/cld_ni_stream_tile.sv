@@ -36,6 +36,8 @@ module cld_ni_stream_tile
   logic             [1:0] noc_side_active;
   logic                   net_active;
   logic                   tile_up;
+  logic                   tile_up_q;
+  logic                   tile_down;
 
   cld_stream_word_t       tile_tx_word;
   logic                   tile_tx_valid;
@@ -155,17 +157,29 @@ module cld_ni_stream_tile
 
   assign side_reset_o = !tile_up;
 
+  // Mark the start of a tile reset
+  always_ff @(posedge clk_noc_i or negedge rst_noc_ni) begin
+    if (!rst_noc_ni) begin
+      tile_up_q <= 1'b0;
+    end else begin
+      tile_up_q <= tile_up;
+    end
+  end
+
+  assign tile_down = tile_up_q && !tile_up;
+
   // Hold words on the network side
-  // A tile reset withdraws the crossing outputs asynchronously. These queues keep the
-  // network side clear of that, so a word it sees stays until taken or until side_reset_o
-  // rises and flushes it.
+  // A tile reset withdraws the crossing outputs without notice. These queues keep the network
+  // side clear of that, so a word it sees stays until taken or until side_reset_o rises. The
+  // flush acts only in that first cycle, because the crossings can reopen while side_reset_o
+  // is still high, and a word that arrives then belongs to a new frame.
   cld_fifo #(
       .T    (cld_stream_word_t),
       .DEPTH(2)
   ) u_tx_hold (
       .clk_i       (clk_noc_i),
       .rst_ni      (rst_noc_ni),
-      .flush_i     (side_reset_o),
+      .flush_i     (tile_down),
       .push_valid_i(cross_tx_valid),
       .push_ready_o(cross_tx_ready),
       .push_data_i (cross_tx_word),
@@ -181,7 +195,7 @@ module cld_ni_stream_tile
   ) u_rx_hold (
       .clk_i       (clk_noc_i),
       .rst_ni      (rst_noc_ni),
-      .flush_i     (side_reset_o),
+      .flush_i     (tile_down),
       .push_valid_i(rx_valid_i),
       .push_ready_o(rx_ready_o),
       .push_data_i (rx_word_i),
@@ -194,7 +208,7 @@ module cld_ni_stream_tile
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
-                   cross_tx_valid && cross_tx_ready |-> noc_side_active[0] && !side_reset_o)
+                   cross_tx_valid && cross_tx_ready |-> noc_side_active[0])
   else $error("cld_ni_stream_tile: transmit word crossed while the tile side was down");
 
   assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
