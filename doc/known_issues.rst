@@ -99,3 +99,22 @@ Weaknesses
   that cycle without failing. The random tests of ``dv/rob`` reach it 3
   times on the slot lists and 25 times on the entry lists, a count taken once
   by hand with a display on a copy of the list module.
+- When a tile endpoint and an access point of one node, or two access points
+  of one node, report an unroutable destination in the same cycle, the stream
+  top passes only one report to the configuration block. UNROUTE then misses
+  the overflow flag that the second report would have set.
+- A stream tile port sees a network reset through a synchronizer, so it can
+  accept beats in the first five tile cycles of the reset. They are
+  discarded with the rest of their frame, even a frame that starts in those
+  cycles.
+- A stream sender whose packets reach a receiver that has no enabled receive
+  context for it never gets those credits back. Its endpoint then stays busy,
+  DRAINED cannot read 1 again until a network reset, and the flow registers
+  cannot be rewritten to repair the setting.
+- A stream endpoint injects its two packet buffers in the order they were
+  filled, so a packet that waits for its flow's window credit also holds back
+  a packet of another flow from the same endpoint.
+- The stream network side sustains one 128-byte frame per 6.25 cycles in its
+  unit testbench (``stream_net/bandwidth``), where the target is one per 6.4.
+  One VC alone carries at most four flits per five cycles in that link model,
+  so the margin is small.

@@ -143,9 +143,10 @@ Stream registers
 Each endpoint has a block of registers in the node block of its router, at
 offset ``0x800 + 0x100 * port``, so a tile's block is at 0xC00 and an access
 point's block is at 0x800 plus 0x100 times its direction. The memory build's
-AP_TABLE does not exist in this build. Writes to the flow registers are
-refused with PSLVERR unless STATUS.DRAINED is 1, as for every node offset from
-0x800 up. Every register resets to 0 unless stated.
+AP_TABLE does not exist in this build. Every register of a stream block lies
+at a node offset of 0x800 or above, so every write to one of them, SSTATUS
+included, is refused with PSLVERR unless STATUS.DRAINED is 1. Reads are always
+allowed. Every register resets to 0 unless stated.
 
 .. list-table:: Stream endpoint registers
    :header-rows: 1
@@ -214,12 +215,16 @@ SSTATUS[1] and returns no credit.
 Draining
 --------
 
-While DRAIN is set, no endpoint starts a new data packet or sends a credit
-packet, and packets already in the network still arrive and are delivered.
-An endpoint is idle once it has seen DRAIN and has no data packet that its
+While DRAIN is set, no endpoint starts a new frame. An endpoint still sends
+the remaining packets of a frame it has started, because the receiver holds
+its other flows until that frame ends, and DRAINED therefore also waits for
+the transmitting tile to supply the rest of an open frame. Packets already in
+the network still arrive and are delivered, and credit packets still flow, as
+responses do in the memory build. Holding credits would leave every packet in
+flight when DRAIN rises unacknowledged, so the network would never drain. An
+endpoint is idle once it has seen DRAIN and has no data packet that its
 receiver has not acknowledged and no credit it owes, so DRAINED means that
-nothing is still to come. Credits owed while DRAIN is set are sent after it
-clears.
+nothing is still to come.
 
 Resets of one domain
 --------------------
@@ -231,9 +236,10 @@ Resets of one domain
      - Behaviour
    * - Tile reset alone
      - The tile's ports accept and deliver nothing while it lasts. Packets
-       already received for the tile, and the rest of a frame the tile had
-       started to receive, are discarded, and a credit is returned to the
-       sender for each packet, so no sender loses window space. A frame the
+       already received for the tile, packets that arrive while the reset
+       lasts, and the rest of a frame the tile had started to receive, are
+       discarded, and a credit is returned to the sender for each packet, so
+       no sender loses window space. A frame the
        tile was sending is ended at the receiver with an empty beat marked
        with TUSER and TLAST. The first frame after the reset is delivered
        whole.
