@@ -30,10 +30,11 @@ handshake to the model in the cycle it samples it.
    * - ``cld_axis_tx``
      - AXI4-Stream master. It sends queued frames with TVALID gaps set in
        percent, holds every beat until TREADY, and drives random TID, TUSER
-       and idle payload to show that the port ignores them. It reports an
-       error when a beat is taken while its own domain is in reset, or when a
-       tile port takes the first beat of a new frame more than three tile
-       cycles into a network reset.
+       and idle payload to show that the port ignores them. TID and TUSER
+       change only between frames unless ``+sideband_toggle`` is given. It
+       reports an error when a beat is taken while its own domain is in
+       reset, or when a tile port takes the first beat of a new frame more
+       than three tile cycles into a network reset.
    * - ``cld_axis_rx``
      - AXI4-Stream slave with TREADY stalls set in percent, and a hold that
        keeps TREADY low. It checks that a waiting beat is held stable until
@@ -133,7 +134,12 @@ hand, you build the folder and pass the test's plusargs.
      - Share of random flows marked express
    * - ``+empty_last=``
      - 0
-     - Share of random frames whose last beat may have TKEEP all zero
+     - Share of random frames whose last beat may keep an all-zero TKEEP.
+       A beat draws one in 3% of cases, so the effect is rare.
+   * - ``+sideband_toggle``
+     - off
+     - Change TID and TUSER of the transmit ports in every cycle, also while
+       a beat waits for TREADY
    * - ``+tables=``
      - ``adaptive``
      - ``adaptive`` or ``escape``
@@ -191,11 +197,11 @@ in its 64 slots.
        60% of cycles and stops for 600 tile cycles four times. The receive
        port must deliver one frame at a time.
    * - ``window``
-     - With the receiver held, the sender with window 16 and then with
-       window 1 must stop moving. It must have placed at least its window of
-       packets, and the window-16 sender must have placed 13 to 17 packets
-       more than the window-1 sender. Then 100 packets pass through a window
-       of 1, which needs every credit to return.
+     - With the receiver held, the sender with window 1 must stop moving
+       after at least one packet. Then 100 packets pass through the window of
+       1, which needs every credit to return. The window is then rewritten to
+       16, and against a held receiver the sender must place 13 to 17 packets
+       more than it did with window 1.
    * - ``bad_tdest``
      - TDEST with a live node and a port that leads to another router, a node
        under the region, a node outside the mesh, port 7, a destination
@@ -220,10 +226,11 @@ in its 64 slots.
        arrive, which needs the credits of the discarded packets.
    * - ``network_reset``
      - The network is reset while a tile sends a 60-beat frame and another
-       tile receives a frame slowly, twice. The open receive frame must end
-       with TUSER. A tile and an access point offer a frame in the first cycle
-       after the reset ends, and both must arrive once the tables and flows
-       are written again and DRAIN is cleared.
+       tile receives a frame slowly, three times. The open receive frame must
+       end, with one TUSER beat at most. A tile and an access point offer a frame in
+       the first cycle after the reset ends, and both must arrive once the
+       tables and flows are written again and DRAIN is cleared. In the third
+       round the tile already offers its frame during the reset.
    * - ``drain_rewrite``
      - DRAIN is set while random traffic flows. After STATUS.DRAINED reads 1
        and 200 more cycles, no receive port may deliver a beat for 300
@@ -236,8 +243,7 @@ in its 64 slots.
      - Three random flows from each endpoint with windows of 2 to 16 and a
        fifth of them express, SCTRL[0] set at half the endpoints, and 30
        frames per endpoint of one byte to 64 beats with TKEEP holes and a few
-       empty beats. An empty last beat is left to ``frames`` unless
-       ``+empty_last`` asks for it.
+       empty beats. An empty last beat is left to ``frames``.
    * - ``random_escape``
      - The same on escape-only tables.
    * - ``backpressure``
@@ -271,3 +277,49 @@ Limits
   up as a stall and the watchdog ends the run.
 - In ``window``, the buffering between the two ports is unknown, so only the
   difference between two window sizes is checked exactly.
+
+Results
+-------
+
+The small list was run with seed 1 and random initial state on the stream
+branch as of the commit that flushes the hold queues only as a tile reset
+starts. Every test passes. An earlier version of the design failed
+``frames`` (an empty last beat of a tile-to-tile frame with an even number of
+beats was dropped) and ``registers`` and ``window`` (a transmit-context write
+with a smaller window fired the credit assertion). Both were fixed in the
+design.
+
+.. list-table:: Small build, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured or seen
+   * - ``order_wraps``
+     - passes
+     - 1,222 packets on the window-64 flow (four sequence wraps) and 333 on
+       the window-1 flow
+   * - ``window``
+     - passes
+     - 9 packets placed against a held receiver with window 1 and 24 with
+       window 16
+   * - ``tile_reset``
+     - passes
+     - 2 frames ended with TUSER at the receiver, 16 frames to or from the
+       reset tile discarded
+   * - ``network_reset``
+     - passes
+     - 3 frames ended with TUSER, 3 discarded, also with ``+sideband_toggle``
+   * - ``bandwidth``
+     - passes
+     - 16.00 bytes per tile cycle (100% of the tile port), tile (0,0) to
+       tile (3,3), six hops
+   * - every other test
+     - passes
+     -
+
+The default build was not run. Its C++ compile was stopped after 40 minutes
+on one unit of the testbench on the shared machine, so the bandwidth target
+of 14.4 bytes per tile cycle between the tiles at (1,1) and (7,1) is not yet
+measured. The small build's figure above is for the same kind of flow
+around the region.

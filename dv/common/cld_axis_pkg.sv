@@ -178,6 +178,7 @@ package cld_axis_pkg;
     bit is_tile;
     cld_random rng;
     int gap_pct;
+    bit sideband_toggle;
 
     cld_frame queue[$];
     cld_frame current;
@@ -253,6 +254,10 @@ package cld_axis_pkg;
 
     function void drive();
       vif.tx_valid = on;
+      if (sideband_toggle) begin
+        vif.tx_id = 9'(rng.next());
+        vif.tx_user = rng.chance(50);
+      end
       if (on) begin
         vif.tx_data = current.data[beat];
         vif.tx_keep = current.keep[beat];

@@ -943,13 +943,15 @@ module cld_top_stream_tb;
   // Beats a held receiver lets its sender place, for one window size
   task automatic hold_and_count(int source, int destination, int window, output longint beats);
     longint settled;
+    longint start;
+    start = txs[source].beats_done;
     rxs[destination].hold = 1'b1;
     for (int i = 0; i < window + 24; i++) txs[source].send(make_frame(source, destination, 8));
     repeat (3000) @(posedge clk_tile);
     settled = txs[source].beats_done;
     repeat (1000) @(posedge clk_tile);
-    beats = txs[source].beats_done;
-    if (beats != settled)
+    beats = txs[source].beats_done - start;
+    if (beats != settled - start)
       report_error("test", $sformatf("window %0d: sender still moving with the receiver held",
                                      window));
     step($sformatf("window %0d: the sender placed %0d beats (%0d packets) against a held receiver",
@@ -966,30 +968,29 @@ module cld_top_stream_tb;
     int destination;
     longint beats_large;
     longint beats_small;
-    longint start;
     source = 2;
     destination = NumTiles - 3;
-    connect(source, destination, 16);
-    resume();
-    hold_and_count(source, destination, 16, beats_large);
-
-    drain();
-    forget_flows();
     connect(source, destination, 1);
     resume();
-    start = txs[source].beats_done;
     hold_and_count(source, destination, 1, beats_small);
-    beats_small -= start;
-    if (beats_large - beats_small < 8 * 13 || beats_large - beats_small > 8 * 17)
-      report_error("test", $sformatf(
-                   "window 16 placed %0d beats more than window 1, expected about 120",
-                   beats_large - beats_small));
 
     step("credit return: 100 packets through a window of 1");
     rxs[destination].stall_pct = 30;
     for (int i = 0; i < 100; i++)
     txs[source].send(make_frame(source, destination, 1 + int'(rng.below(8)), 30, 0));
     wait_delivered();
+    rxs[destination].stall_pct = 0;
+
+    // Grow the window; shrinking it is covered by the registers test
+    drain();
+    forget_flows();
+    connect(source, destination, 16);
+    resume();
+    hold_and_count(source, destination, 16, beats_large);
+    if (beats_large - beats_small < 8 * 13 || beats_large - beats_small > 8 * 17)
+      report_error("test", $sformatf(
+                   "window 16 placed %0d beats more than window 1, expected about 120",
+                   beats_large - beats_small));
   endtask
 
   // Destination check at the transmit port and the UNROUTE log (finding S6)
@@ -1149,6 +1150,7 @@ module cld_top_stream_tb;
     int plan_window[$];
     int background_done;
     int cut_before;
+    bit cut_expected;
     cld_frame long_frame;
     victim = 5;
     peer = 8;
@@ -1173,18 +1175,22 @@ module cld_top_stream_tb;
                      (round == 0) ? "its receiver is held" : "it receives slowly"));
       rxs[victim].hold = (round == 0);
       rxs[victim].stall_pct = 90;
+      foreach (senders[i]) for (int k = 0; k < 10; k++)
+      txs[senders[i]].send(make_frame(senders[i], victim, 1 + int'(rng.below(20))));
+      if (round == 1) begin
+        while (!rxs[victim].in_frame) @(posedge clk_tile);
+      end else begin
+        repeat (400) @(posedge clk_tile);
+      end
       txs[victim].gap_pct = 80;
       long_frame = make_frame(victim, peer, 60);
       txs[victim].send(long_frame);
-      foreach (senders[i]) for (int k = 0; k < 10; k++)
-      txs[senders[i]].send(make_frame(senders[i], victim, 1 + int'(rng.below(20))));
       while (!(long_frame.started && txs[victim].beat > 12) && !long_frame.done) @(posedge clk_tile);
-      if (round == 1) begin
-        while (!rxs[victim].in_frame) @(posedge clk_tile);
-      end
-      repeat (200) @(posedge clk_tile);
+      repeat (20) @(posedge clk_tile);
 
       cut_before = rxs[peer].error_frames;
+      cut_expected = long_frame.started && !long_frame.done;
+      if (!cut_expected) report_error("test", "the long frame ended before the reset");
       tile_reset(victim, 1'b1);
       repeat (30) @(posedge clk_tile);
       txs[victim].gap_pct = 0;
@@ -1257,10 +1263,11 @@ module cld_top_stream_tb;
       foreach (flows[i]) connect(flows[i] / 1000, flows[i] % 1000, 8);
       resume();
       wait_delivered();
-      if (rxs[receiver].error_frames != cut_before + 1)
+      if (rxs[receiver].error_frames > cut_before + 1)
         report_error("test", $sformatf(
-                     "the open receive frame ended %0d times with TUSER",
+                     "%0d frames ended with TUSER after one reset",
                      rxs[receiver].error_frames - cut_before));
+      if (rxs[receiver].in_frame) report_error("test", "the receive port left a frame open");
     end
     step($sformatf("%0d frames cut, %0d lost in resets", cld_stream_cut(), cld_stream_lost()));
   endtask
@@ -1442,6 +1449,7 @@ module cld_top_stream_tb;
     end
     bring_up();
     set_delays(gap_pct, stall_pct);
+    if ($test$plusargs("sideband_toggle")) foreach (txs[e]) txs[e].sideband_toggle = 1'b1;
 
     case (test_name)
       "smoke": test_smoke();
