@@ -60,9 +60,11 @@ covers it.
      - high
      - Window sizes are powers of two, the sequence number is at least one bit
        wider than the window index, and the slot is the base plus the
-       sequence's low bits, as :doc:`stream` specifies. The stream build is
-       not built yet.
-     - in the test plan of :doc:`stream`
+       sequence's low bits, as :doc:`stream` specifies. A window write that
+       is not a power of two completes with PSLVERR.
+     - ``top_stream_small/order_wraps`` (a window-64 flow through four
+       sequence wraps with adaptive tables), ``top_stream_small/registers``
+       and ``stream_net/regs`` (the refusal), ``stream_net/window_64``
    * - R6
      - With the network idle and DRAIN clear, the idle tree reads all ones.
        Software sets DRAIN and reads DRAINED at once while an interface that
@@ -82,7 +84,7 @@ covers it.
      - The table builder balances escape crossings of the narrow cuts and
        reports the escape load of every link. A head waits a programmable
        escape patience for an adaptive VC before it requests escape.
-     - ``mesh/small_saturation``, ``mesh/small_saturation_escape`` and the model's per-link load report. The default tables are still unbalanced (see :doc:`known_issues`).
+     - ``mesh/small_saturation``, ``mesh/small_saturation_escape`` and the model's per-link load report. The balanced default tables load the busiest escape link at 3.76 against an even share of 2.85, down from 5.62 (see :doc:`verification_mesh`).
    * - R8
      - Allocation, crossbar, link, downstream stage 1 and the credit wire make a
        five-cycle credit loop against four-flit buffers, so one VC alone
@@ -149,9 +151,10 @@ covers it.
      - high
      - Interrupted transmit frames are discarded through TLAST, open receive
        frames end with an error-marked TLAST, and packets discarded in a tile
-       reset return their credits, as :doc:`stream` specifies. The stream
-       build is not built yet.
-     - in the test plan of :doc:`stream`
+       reset return their credits, as :doc:`stream` specifies.
+     - ``top_stream_small/tile_reset``, ``top_stream_small/network_reset``,
+       ``stream_net/side_reset``, ``stream_net/net_reset``,
+       ``stream_tile/net_reset``, ``stream_tile/tile_reset``
    * - S5
      - After a network reset the tile side ends an outstanding write with
        SLVERR while five of its W beats are still owed, so B precedes WLAST.
@@ -165,6 +168,8 @@ covers it.
      - high
      - At the destination node a router treats a destination port that is
        neither the local port nor a region-facing port as unroutable, sinks
-       the packet and reports a route error. The stream build's check of TDEST
-       before injection is specified in :doc:`stream` and not built yet.
-     - ``router/unroutable``, ``router/unroutable_center``
+       the packet and reports a route error. The stream endpoint checks the
+       whole TDEST before injection and discards a bad frame through TLAST
+       with an UNROUTE log.
+     - ``router/unroutable``, ``router/unroutable_center``,
+       ``top_stream_small/bad_tdest``, ``stream_net/bad_tdest``

@@ -15,5 +15,4 @@ time-out is not a kill. A survivor fails the run unless the table gives a
 waiver with its reason, and at most two rows are waived.
 
 Rows are enabled unit by unit once the unit's own tests pass and its rows are
-killed. `rtl/ni/cld_ni_init_net.sv` is not enabled because M09 survives every
-test of `dv/ni_init` (see the known-issues list in the documentation).
+killed.
