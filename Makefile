@@ -3,36 +3,49 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 2
-TOP ?= cld_noc_mem
-FILELIST ?= rtl/$(TOP).f
-TESTBENCHES ?= $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
+PARALLEL_BUILDS ?= 2
+MUTANT_PARALLEL ?= 4
+BUILDS ?= $(sort $(patsubst rtl/%.f,%,$(wildcard rtl/cld_noc_*.f)))
+
+# Build the two 8x8 testbenches first, because they take longest
+LARGE_BENCHES = top mesh_default
+ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
+TESTBENCHES ?= $(filter $(LARGE_BENCHES),$(ALL_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
 .PHONY: all lint test elab measure mutants model synth clean
 
 all: lint test elab
 
-# Lint the shipped build with Verilator and slang
-lint:
-	@echo "[lint] verilator -Wall $(FILELIST)"
-	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(FILELIST) --top-module $(TOP)
-	@echo "[lint] slang $(FILELIST)"
-	slang --quiet -f $(FILELIST) --top $(TOP)
+# Lint every shipped build with Verilator and slang; the top module is the file stem
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "[lint] verilator -Wall rtl/$*.f"
+	@start=$$SECONDS; verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
+	  echo "[lint] verilator $* clean in $$((SECONDS - start)) s"
+	@echo "[lint] slang rtl/$*.f"
+	@start=$$SECONDS; slang --quiet -f rtl/$*.f --top $* && \
+	  echo "[lint] slang $* clean in $$((SECONDS - start)) s"
 
 # Run every testbench's CI list
 test:
-	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) dv/run_suite.sh $(TESTBENCHES)
+	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) dv/run_suite.sh $(TESTBENCHES)
 
 # Run the long measurements outside CI
 measure:
-	BUILD_ROOT=$(BUILD)/measure JOBS=$(JOBS) TEST_LIST=measure.txt TEST_TIMEOUT=7200 \
-	  dv/run_suite.sh $(MEASURE_BENCHES)
+	BUILD_ROOT=$(BUILD)/measure JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) TEST_LIST=measure.txt \
+	  TEST_TIMEOUT=7200 dv/run_suite.sh $(MEASURE_BENCHES)
 
-# Elaborate in Yosys and look for latches, loops, undriven and multiply driven nets
-elab:
+# Elaborate every shipped build in Yosys and look for latches, loops, undriven
+# and multiply driven nets
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@echo "[elab] yosys read_slang $(FILELIST)"
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl -- $(FILELIST) $(TOP)
+	@echo "[elab] yosys read_slang rtl/$*.f"
+	@start=$$SECONDS; yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/$*.f $* && \
+	  echo "[elab] $* clean in $$((SECONDS - start)) s"
 
 # Model-check the ordering protocol (rumur from Debian)
 model:
@@ -56,7 +69,7 @@ synth:
 
 # Run the mutant table rows of the units enabled in CI
 mutants:
-	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
+	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) MUTANT_PARALLEL=$(MUTANT_PARALLEL) dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

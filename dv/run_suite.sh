@@ -13,27 +13,60 @@ xfailed=0
 xpassed=0
 failures=()
 
+# Compile the generated C++ at -O1 rather than the default -Os, which takes
+# about 1.7 times as long on the router and interface code
+make_flags="OPT_FAST=-O1"
+
+# Give regenerated files whose text did not change their old timestamps, so
+# that make recompiles only what a source edit touched. Verilator rewrites
+# every output file on each run.
+keep_unchanged() {
+  local dir=$1 file
+  for file in "$dir"/previous/*; do
+    [ -e "$file" ] || continue
+    if cmp -s "$file" "$dir/${file##*/}"; then touch -r "$file" "$dir/${file##*/}"; fi
+  done
+  rm -rf "$dir/previous"
+}
+
 # Build one testbench
 build_tb() {
   local tb=$1
   local dir="$build_root/$tb"
+  local start=$SECONDS
   mkdir -p "$dir"
   rm -f "$dir/Vtb"
   echo "[build] $tb"
-  if ! verilator --binary --timing --assert --x-initial unique --x-assign unique \
-      -Wno-fatal -Wno-lint -Wno-style --build-jobs "$jobs" \
-      -f "dv/$tb/tb.f" -Mdir "$dir" -o Vtb >"$dir/build.log" 2>&1; then
+
+  # Set the previous output aside for keep_unchanged
+  rm -rf "$dir/previous"
+  mkdir -p "$dir/previous"
+  find "$dir" -maxdepth 1 -type f \( -name 'Vtb*.cpp' -o -name 'Vtb*.h' -o -name 'Vtb*.mk' \) \
+    -exec mv -t "$dir/previous" {} +
+
+  if ! verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+      -Wno-fatal -Wno-lint -Wno-style --prefix Vtb -f "dv/$tb/tb.f" -Mdir "$dir" -o Vtb \
+      >"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1
   fi
+  keep_unchanged "$dir"
+  echo "[build] $tb verilated in $((SECONDS - start)) s," \
+    "$(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
+  # shellcheck disable=SC2086
+  if ! make -C "$dir" -f Vtb.mk -j "$jobs" $make_flags >>"$dir/build.log" 2>&1; then
+    tail -n 30 "$dir/build.log"
+    return 1
+  fi
+  echo "[build] $tb built in $((SECONDS - start)) s"
 }
 
-# Run one line of a test list
+# Run one line of a test list and record its outcome in the bench's tally
 run_test() {
   local tb=$1 expect=$2 name=$3
   shift 3
   local log="$build_root/$tb/$name.log"
-  local status=fail rc=0
+  local status=fail rc=0 start=$SECONDS
   timeout "$test_timeout" "$build_root/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+1 \
     "$@" >"$log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ] && tail -n 5 "$log" | grep -qw "PASS" && ! grep -q "%Error" "$log"; then
@@ -41,41 +74,25 @@ run_test() {
   elif [ "$rc" -eq 124 ]; then
     echo "[TIMEOUT] $tb/$name after ${test_timeout}s of wall-clock time"
   fi
+  local took="$((SECONDS - start)) s"
   case "$expect:$status" in
-    pass:pass) passed=$((passed + 1)); echo "[pass] $tb/$name" ;;
-    pass:fail) failed=$((failed + 1)); failures+=("$tb/$name"); echo "[FAIL] $tb/$name (log $log)"; tail -n 5 "$log" ;;
-    xfail:fail) xfailed=$((xfailed + 1)); echo "[known issue, fails] $tb/$name" ;;
-    xfail:pass) xpassed=$((xpassed + 1)); echo "[known issue, now passes] $tb/$name" ;;
+    pass:pass) echo "passed" >>"$tally"; echo "[pass] $tb/$name ($took)" ;;
+    pass:fail) echo "failed $tb/$name" >>"$tally"; echo "[FAIL] $tb/$name ($took, log $log)"; tail -n 5 "$log" ;;
+    xfail:fail) echo "xfailed" >>"$tally"; echo "[known issue, fails] $tb/$name ($took)" ;;
+    xfail:pass) echo "xpassed" >>"$tally"; echo "[known issue, now passes] $tb/$name ($took)" ;;
   esac
 }
 
-# Build every testbench first, several at once
-parallel_builds=${PARALLEL_BUILDS:-4}
-declare -A build_ok
-for tb in "$@"; do
-  if [ -f "dv/$tb/$list_name" ]; then
-    while [ "$(jobs -rp | wc -l)" -ge "$parallel_builds" ]; do wait -n; done
-    (build_tb "$tb" >"$build_root/$tb.build.out" 2>&1; echo $? >"$build_root/$tb.build.rc") &
-  fi
-done
-wait
-for tb in "$@"; do
-  if [ -f "$build_root/$tb.build.rc" ]; then
-    cat "$build_root/$tb.build.out"
-    build_ok[$tb]=$(cat "$build_root/$tb.build.rc")
-  fi
-done
-
-# Run each list
-for tb in "$@"; do
-  list="dv/$tb/$list_name"
-  [ -f "$list" ] || { echo "[FAIL] $tb: no $list"; failed=$((failed + 1)); failures+=("$tb"); continue; }
-  if [ "${build_ok[$tb]:-1}" != 0 ]; then
+# Build one testbench and run its list
+run_bench() {
+  local tb=$1 list="dv/$1/$list_name" first rest name args expect count
+  tally="$build_root/$tb.tally"
+  : >"$tally"
+  if ! build_tb "$tb"; then
     count=$(grep -cvE '^\s*(#|$)' "$list")
     echo "[FAIL] $tb: build failed, $count tests not run"
-    failed=$((failed + count))
-    failures+=("$tb (build)")
-    continue
+    for ((i = 0; i < count; i++)); do echo "failed $tb (build)" >>"$tally"; done
+    return
   fi
   while read -r first rest; do
     case "$first" in
@@ -87,6 +104,31 @@ for tb in "$@"; do
     # shellcheck disable=SC2086
     run_test "$tb" "$expect" "$name" $args
   done <"$list"
+}
+
+# Run the benches in the order given, several at once; each prints its
+# progress as it goes
+parallel_benches=${PARALLEL_BUILDS:-4}
+for tb in "$@"; do
+  if [ ! -f "dv/$tb/$list_name" ]; then
+    echo "[FAIL] $tb: no dv/$tb/$list_name"
+    echo "failed $tb" >"$build_root/$tb.tally"
+    continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel_benches" ]; do wait -n; done
+  run_bench "$tb" &
+done
+wait
+
+# Sum the tallies
+for tb in "$@"; do
+  tally="$build_root/$tb.tally"
+  [ -f "$tally" ] || continue
+  passed=$((passed + $(grep -c '^passed' "$tally")))
+  xfailed=$((xfailed + $(grep -c '^xfailed' "$tally")))
+  xpassed=$((xpassed + $(grep -c '^xpassed' "$tally")))
+  failed=$((failed + $(grep -c '^failed' "$tally")))
+  while read -r _ what; do failures+=("$what"); done < <(grep '^failed' "$tally")
 done
 
 echo "known issues: $xfailed failing as listed, $xpassed now passing"

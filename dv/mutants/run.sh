@@ -4,7 +4,8 @@ set -u -o pipefail
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 enabled=${MUTANT_ENABLED:-dv/mutants/enabled.txt}
-root=$(realpath -m "${BUILD_ROOT:-build}/mutants")
+main_build=$(realpath -m "${BUILD_ROOT:-build}")
+root="$main_build/mutants"
 parallel=${MUTANT_PARALLEL:-4}
 
 # Run one row; print one result line
@@ -29,8 +30,15 @@ run_row() {
     return
   fi
 
+  # Start from the testbench that make test built, so only the files that the
+  # fault changes are compiled again
+  if [ -d "$main_build/$tb" ]; then
+    mkdir -p "$work/build"
+    cp -a "$main_build/$tb" "$work/build/"
+  fi
+
   # Run the named test on the copy
-  output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS=2 dv/run_suite.sh "$tb" 2>&1)
+  output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS="${JOBS:-2}" dv/run_suite.sh "$tb" 2>&1)
   if grep -q "build failed" <<<"$output"; then
     echo "[BROKEN] $id: mutant does not build"
   elif grep -q "^\[TIMEOUT\]" <<<"$output"; then
@@ -47,7 +55,7 @@ run_row() {
   rm -rf "$work"
 }
 export -f run_row
-export root enabled MUTANT_ONLY
+export root main_build enabled MUTANT_ONLY
 
 mkdir -p "$root"
 results=$(tail -n +2 "$table" | tr '\n' '\0' |
