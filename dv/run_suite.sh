@@ -21,10 +21,18 @@ make_flags="OPT_FAST=-O1"
 # that make recompiles only what a source edit touched. Verilator rewrites
 # every output file on each run.
 keep_unchanged() {
-  local dir=$1 file
+  local dir=$1 file name dep
   for file in "$dir"/previous/*; do
     [ -e "$file" ] || continue
-    if cmp -s "$file" "$dir/${file##*/}"; then touch -r "$file" "$dir/${file##*/}"; fi
+    name=${file##*/}
+    if cmp -s "$file" "$dir/$name"; then
+      touch -r "$file" "$dir/$name"
+    elif [ ! -e "$dir/$name" ]; then
+      # Drop the objects that depended on a file Verilator no longer writes
+      for dep in $(grep -l -F "$name" "$dir"/*.d 2>/dev/null); do
+        rm -f "$dep" "${dep%.d}.o" "${dep%.d}.gch"
+      done
+    fi
   done
   rm -rf "$dir/previous"
 }
