@@ -32,9 +32,9 @@ lint-%:
 test:
 	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) dv/run_suite.sh $(TESTBENCHES)
 
-# Run the long measurements outside CI
+# Run the long measurements outside CI, reusing the testbenches that make test built
 measure:
-	BUILD_ROOT=$(BUILD)/measure JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) TEST_LIST=measure.txt \
+	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) TEST_LIST=measure.txt \
 	  TEST_TIMEOUT=7200 dv/run_suite.sh $(MEASURE_BENCHES)
 
 # Elaborate every shipped build in Yosys and look for latches, loops, undriven
