@@ -14,17 +14,6 @@ Failing tests
   plan had it. The router specification now sends such a head to escape at
   once (the fix of finding S2), so the test's expected value must follow the
   specification. The design is not at fault.
-- ``top_small/bursts`` stops in the testbench with a null object reference in
-  its burst generator (``make_ax``) before any burst is sent. The testbench
-  must be fixed. Every burst type and size is still covered at unit level by
-  ``ni_init/bursts``.
-- ``top_small/network_reset`` expects OKAY for a write that the tile master
-  issued in the cycle before the network reset was asserted, where the
-  interface specification requires SLVERR for every burst outstanding at the
-  reset, and then reports a read of those bytes as a data mismatch. The
-  testbench must take its snapshot in the cycle the reset is asserted. The
-  reset behaviour itself is covered by ``ni_init/net_reset_write`` and
-  ``ni_init/net_reset_read``.
 
 Mutant M09 (``!=`` to ``==`` at the write-entry page check of
 ``cld_ni_init_net``) survives every test in ``dv/ni_init``. It makes the
@@ -36,11 +25,13 @@ not run in CI.
 Targets not yet measured
 ------------------------
 
-- Zero-load latency on the default tables is measured outside CI only
-  (``make measure``, ``mesh_default/zero_load``: all 4,648 routes within
-  3h+4), because the 8x8 mesh testbench takes about 16 minutes to build. The
-  other 8x8 mesh tests in ``dv/mesh_default`` (random traffic, the R1 ring,
-  application-specific tables) have not been run.
+- The 8x8 testbenches (``dv/top`` and ``dv/mesh_default``) are now in
+  ``make test``, but their CI lists have not yet been run in the build that
+  includes them, because the 8x8 top-level build did not finish on the
+  shared machine. The zero-load sweep of all 4,648 default routes passed
+  earlier under ``make measure``. The other 8x8 mesh tests (random traffic,
+  the R1 ring, application-specific tables) stay in ``make measure`` and
+  have not been run.
 - Saturation throughput of 0.28 flit per node per cycle with adaptive tables:
   measured on the small configuration only (``mesh/small_saturation``). The
   default-configuration run is in ``dv/mesh_default`` for ``make measure``.
@@ -48,9 +39,9 @@ Targets not yet measured
   (``mesh/small_express``).
 - Interface bandwidth of 90% of the tile port: the unit figure is 100% with an
   ideal target (``ni_init/bandwidth``). The top-level measurement on the 8x8
-  build (``dv/top``, ``make measure``) has not been run, and neither have the
-  other 8x8 top-level tests in that list (smoke, west-edge detour, access-point
-  spread).
+  build (``top/bandwidth``, in ``make test``) has not been run yet, and
+  neither have the other 8x8 top-level tests (smoke, west-edge detour,
+  access-point spread).
 - Router timing has been checked on the synthesized netlist only (``make
   synth``: worst setup slack +155 ps at 2,083 ps, slow corner, no wires).
   Hold, the fast corner and the other units have not been timed, and place
@@ -68,12 +59,16 @@ Features not yet built
 Weaknesses
 ----------
 
-- ``make lint test elab`` takes about 40 minutes on an eight-core machine,
-  against the 10 minutes aimed at. Verilator and Yosys elaborate each of the
-  56 routers and interfaces separately, so the default-configuration lint
-  takes about 4.5 minutes and 4 GiB, the elaboration check about 16 minutes
-  and 5 GiB, and each testbench with a mesh of routers several minutes to
-  build.
+- The 8x8 testbenches are slow to build because Verilator writes the
+  evaluation code of every router and interface once per instance (513 MB
+  of C++ in 543 files for ``dv/top``, and 121 MB for ``dv/top_small``).
+  Marking the modules ``no_inline`` keeps one C++ class per module, but its
+  code is still scheduled and written per instance. Hierarchical Verilation
+  (``hier_block``) stops with an internal error on the struct type
+  parameters of these modules in Verilator 5.052. The Verilator lint of the
+  default build also takes about 6 minutes. The CI run on two
+  cores has not been timed, and with the 8x8 testbenches in ``make test`` it
+  is not expected to fit 30 minutes.
 - The default escape tables built by the C model are unbalanced across the
   cut between rows 3 and 4 (busiest escape link 5.62 against an even share of
   2.85 for uniform traffic), which bounds escape-only throughput near 0.18

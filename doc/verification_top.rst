@@ -85,14 +85,14 @@ with a line that contains PASS or FAIL, and a failing run exits non-zero.
 Running the tests
 -----------------
 
-``make test`` builds both folders and runs their ``tests.txt`` lists with
-random initial state, assertions on and seed 1. To run one test by hand, you
-build the folder as the Makefile does and pass the test's plusargs.
+``make test`` builds both folders, the 8x8 one first because it takes
+longest, and runs their ``tests.txt`` lists with random initial state,
+assertions on and seed 1. To run one test by hand, you build the folder with
+``make test TESTBENCHES=top_small TEST_ONLY=smoke`` and then pass the test's
+plusargs to the binary.
 
 .. code-block:: sh
 
-   verilator --binary --timing --assert --x-initial unique --x-assign unique \
-     -Wno-fatal -O2 -f dv/top_small/tb.f -Mdir build/top_small
    build/top_small/Vtb +verilator+rand+reset+2 +verilator+seed+1 +test=random +seed=2
 
 .. list-table:: Plusargs
@@ -146,7 +146,8 @@ whose route is not loaded gets DECERR, which the model predicts.
    * - ``smoke``
      - One 128-byte write and read-back per tile.
    * - ``bursts``
-     - Write and read-back of 220 burst shapes spread over every tile: at
+     - Write and read-back of 220 burst shapes spread over every tile, all
+       planned before any is issued: at
        each size from 1 to 16 bytes, FIXED bursts of all 16 lengths, WRAP
        bursts of every legal length wrapping after the first beat and before
        the last, and INCR bursts of 1 to 17, 32, 64, 128 and 256 beats with
@@ -184,9 +185,10 @@ whose route is not loaded gets DECERR, which the model predicts.
        must complete with correct data.
    * - ``network_reset``
      - The network is reset with W beats owed and a read partly returned.
-       Every burst outstanding at the reset ends with its expected response or
-       SLVERR. A read driven in the first cycle after the reset completes
-       once the tables are reloaded and DRAIN is cleared.
+       Every burst outstanding when the reset is asserted, and every burst
+       accepted in the three tile cycles after it, ends with its expected
+       response or SLVERR. A read driven in the first cycle after the reset
+       completes once the tables are reloaded and DRAIN is cleared.
    * - ``random_seed1``, ``random_seed2``
      - Random bursts on every tile with 5% unmapped or forbidden bursts,
        shuffled region completion and latency jitter.
@@ -200,7 +202,10 @@ whose route is not loaded gets DECERR, which the model predicts.
    * - Test
      - What it checks
    * - ``smoke``
-     - One 128-byte write and read-back per region from tiles 0, 18, 36 and 54.
+     - Every tile writes 128 bytes to each region and reads them back, all
+       tiles at once. Each tile uses the access point that the reset
+       access-point table gives its address, and only those routes are
+       loaded.
    * - ``west_around``
      - The tile beside the south end of the west region uses the access point
        at its north end, and the reverse. Both routes must go around the
@@ -254,27 +259,38 @@ Cover points
 Results
 -------
 
-The small build was run on the working tree of the design in which the tile
-ports and the configuration block answer but no request yet reaches a region
-port. The default build was not run, because its build did not complete on the
-shared machine, so the bandwidth target is not yet measured.
+The small build was run with seed 1 and random initial state, as ``make
+test`` runs it. It simulates about 1,000 network cycles per second. The
+default build was not run with this testbench, because its build did not
+finish on the shared machine, so the bandwidth target is not yet measured.
 
 .. list-table:: Small build, seed 1
    :header-rows: 1
 
    * - Test
-     - Random initial state
-     - Zero initial state
+     - Result
    * - ``registers``
-     - fails, asynchronous FIFO assertion at the first network edge
      - passes in 324 network cycles
+   * - ``smoke``
+     - passes in 1,276 network cycles
+   * - ``bursts``
+     - passes in 7,350 network cycles (442 bursts)
+   * - ``reverse_order``
+     - passes in 2,879 network cycles
    * - ``errors``
-     - fails, same assertion
-     - locally answered DECERR and SLVERR pass, then the first read to a
-       region stalls
-   * - every other test
-     - fails, same assertion
-     - the first request to a region stalls and the watchdog ends the run
+     - passes in 1,989 network cycles
+   * - ``ap_spread``
+     - passes in 2,202 network cycles
+   * - ``ordering``
+     - passes in 8,194 network cycles
+   * - ``drain``
+     - passes in 7,529 network cycles
+   * - ``tile_reset``
+     - passes in 4,965 network cycles
+   * - ``network_reset``
+     - passes in 4,170 network cycles
+   * - ``random_seed1``, ``random_seed2``, ``backpressure``
+     - pass in 3,928, 3,034 and 3,259 network cycles
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -285,11 +301,3 @@ shared machine, so the bandwidth target is not yet measured.
    * - Interface bandwidth, ``dv/top`` ``bandwidth``
      - at least 14.4 bytes per tile cycle
      - not measured
-   * - Simulation speed of the small build
-     -
-     - about 450 network cycles per second
-
-At that speed the small list needs about 70,000 network cycles once the
-network delivers, which is close to the four-minute budget. Each test
-therefore keeps its burst counts small, and you can raise ``+count=`` for
-longer random runs outside CI.

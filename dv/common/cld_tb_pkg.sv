@@ -189,6 +189,7 @@ package cld_tb_pkg;
     cld_burst read_wait[NumIds][$];
     cld_burst write_wait[NumIds][$];
     cld_burst live[$];
+    cld_burst planned[$];
 
     cld_burst aw_current;
     cld_burst ar_current;
@@ -619,6 +620,17 @@ package cld_tb_pkg;
       if (write) b.fill(rng, 1'b0);
       return b;
     endfunction
+
+    // Issue the planned bursts in order, each only when it cannot race a live burst
+    task automatic issue_planned(int max_live);
+      cld_burst b;
+      while (planned.size() != 0 && !stop) begin
+        b = planned.pop_front();
+        while (!stop && (live.size() >= max_live || conflicts(b) || !vif.rst_n)) @(posedge vif.clk);
+        if (stop) break;
+        issue(b);
+      end
+    endtask
 
     // Random bursts, each started only when it cannot race a live burst
     task automatic random_traffic(int count, logic [AddrWidth-1:0] base, int unsigned span,

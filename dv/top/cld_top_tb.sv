@@ -283,13 +283,17 @@ module cld_top_tb;
         need_tile(1, 1);
       end
       default: begin
-        for (int t = 0; t < NumTiles; t += 18) begin
-          need_tile(t, 0);
-          need_tile(t, 1);
+        for (int t = 0; t < NumTiles; t++) begin
+          for (int r = 0; r < NumRegions; r++) need_tile(t, r, smoke_ap(r, t));
         end
       end
     endcase
 `endif
+  endfunction
+
+  // Access point that the reset access-point table gives the smoke burst of a tile
+  function automatic int smoke_ap(int region, int tile);
+    return (tile % 8) % num_aps(CFG, region);
   endfunction
 
   function automatic int ap_index_at(int region, int node);
@@ -502,22 +506,46 @@ module cld_top_tb;
     resume();
   endtask
 
-  // Write then read back one burst per tile and region
+  // Reduce a count into the ID range before the size cast, because Verilator
+  // 5.052 passed 4'(16) into the burst constructor as 16, past the ID queues
+  function automatic logic [TileIdWidth-1:0] tile_id(int value);
+    return TileIdWidth'(value % NumIds);
+  endfunction
+
+  // Let every active tile issue its planned bursts at once and wait for all of them
+  task automatic issue_plans(int max_live);
+    int finished;
+    finished = 0;
+    foreach (active_tiles[i]) begin
+      automatic int tile = active_tiles[i];
+      fork
+        begin
+          masters[tile].issue_planned(max_live);
+          finished++;
+        end
+      join_none
+    end
+    while (finished < active_tiles.size()) @(posedge clk_noc);
+    wait_all_idle();
+  endtask
+
+  // Write then read back one burst per tile and region, every tile at once
   task automatic test_smoke();
-    cld_burst write_burst;
-    cld_burst read_burst;
+    cld_burst b;
     step($sformatf("one write and read-back per region on %0d tiles", active_tiles.size()));
-    for (int r = 0; r < NumRegions; r++) begin
-      foreach (active_tiles[i]) begin
-        automatic int t = active_tiles[i];
-        write_burst = new(1'b1, 4'(t), ap_address(r, t % 8, t, 0), 7, 4, BurstIncr);
-        write_burst.fill(masters[t].rng, 1'b1);
-        issue_clear(masters[t], write_burst);
-        read_burst = new(1'b0, 4'(t + 1), ap_address(r, t % 8, t, 0), 7, 4, BurstIncr);
-        issue_clear(masters[t], read_burst);
+    foreach (active_tiles[i]) begin
+      int t;
+      t = active_tiles[i];
+      for (int r = 0; r < NumRegions; r++) begin
+        b = new(1'b1, tile_id(t), ap_address(r, t % 8, t, 0), 7, 4, BurstIncr);
+        b.fill(masters[t].rng, 1'b1);
+        masters[t].planned.push_back(b);
+        b = new(1'b0, tile_id(t + 1), ap_address(r, t % 8, t, 0), 7, 4, BurstIncr);
+        masters[t].planned.push_back(b);
       end
     end
-    wait_all_idle();
+    issue_plans(8);
+    step($sformatf("%0d bursts done", 2 * NumRegions * active_tiles.size()));
   endtask
 
   // Every burst type and size, every FIXED and WRAP length, and a spread of INCR lengths
@@ -549,53 +577,33 @@ module cld_top_tb;
     end
   endfunction
 
-  task automatic burst_sweep(int tile);
-    cld_tile_master master;
+  // Plan a write and a read-back of each sweep item, spread over the tiles
+  task automatic test_bursts();
     cld_burst b;
     logic [AddrWidth-1:0] addr;
-    int count;
-    master = masters[tile];
-    count  = 0;
-    for (int i = tile; i < sweep.size(); i += NumTiles) begin
-      addr = region_base(0) + 32'h0010_0000 + 32'(i) * 32'h1000 + 32'(sweep[i].offset);
-      b = new(1'b1, 4'(i), addr, sweep[i].len, sweep[i].size, sweep[i].burst);
-      b.fill(master.rng, 1'b0);
-      while (master.outstanding() >= 8) @(posedge clk_tile);
-      issue_clear(master, b);
-      b = new(1'b0, 4'(i + 1), addr, sweep[i].len, sweep[i].size, sweep[i].burst);
-      issue_clear(master, b);
-      count += 2;
-    end
-
-    // Whole 4 KiB bursts
-    if (tile == 0) begin
-      addr = region_base(0) + 32'h0030_0000;
-      b = new(1'b1, 4'd3, addr, 255, 4, BurstIncr);
-      b.fill(master.rng, 1'b1);
-      issue_clear(master, b);
-      b = new(1'b0, 4'd3, addr, 255, 4, BurstIncr);
-      issue_clear(master, b);
-      count += 2;
-    end
-    master.wait_idle();
-    $display("[%0t] %s: %0d sweep bursts done", $time, master.name, count);
-  endtask
-
-  task automatic test_bursts();
-    int finished;
+    int tile;
     plan_sweep();
     step($sformatf("sweep of %0d burst shapes over %0d tiles", sweep.size(), NumTiles));
-    finished = 0;
-    for (int t = 0; t < NumTiles; t++) begin
-      automatic int tile = t;
-      fork
-        begin
-          burst_sweep(tile);
-          finished++;
-        end
-      join_none
+    foreach (sweep[i]) begin
+      tile = i % NumTiles;
+      addr = region_base(0) + 32'h0010_0000 + 32'(i) * 32'h1000 + 32'(sweep[i].offset);
+      b = new(1'b1, tile_id(i), addr, sweep[i].len, sweep[i].size, sweep[i].burst);
+      b.fill(masters[tile].rng, 1'b0);
+      masters[tile].planned.push_back(b);
+      b = new(1'b0, tile_id(i + 1), addr, sweep[i].len, sweep[i].size, sweep[i].burst);
+      masters[tile].planned.push_back(b);
     end
-    while (finished < NumTiles) @(posedge clk_noc);
+
+    // Add a whole 4 KiB write and read on tile 0
+    addr = region_base(0) + 32'h0030_0000;
+    b = new(1'b1, 4'd3, addr, 255, 4, BurstIncr);
+    b.fill(masters[0].rng, 1'b1);
+    masters[0].planned.push_back(b);
+    b = new(1'b0, 4'd3, addr, 255, 4, BurstIncr);
+    masters[0].planned.push_back(b);
+
+    issue_plans(8);
+    step($sformatf("%0d sweep bursts done", 2 * sweep.size() + 2));
   endtask
 
   // Same-ID reads to a slow and a fast access point come back in issue order
@@ -1010,9 +1018,16 @@ module cld_top_tb;
     while (long_read.beats_got < 3 && !long_read.done) @(posedge clk_tile);
 
     step("network reset with W beats owed and a read half returned");
-    for (int t = 0; t < NumTiles; t++) masters[t].note_network_reset();
     @(negedge clk_noc);
     rst_noc_n = 1'b0;
+
+    // Mark bursts outstanding at the reset, and those the tile side still
+    // accepts in the two tile cycles before its synchronizer sees the reset
+    for (int t = 0; t < NumTiles; t++) masters[t].note_network_reset();
+    repeat (3) begin
+      @(negedge clk_tile);
+      for (int t = 0; t < NumTiles; t++) masters[t].note_network_reset();
+    end
     repeat (20) @(posedge clk_noc);
     masters[1].w_gap_pct = 0;
     first = new(1'b0, 4'd4, ap_address(0, 1, 0, 12), 7, 4, BurstIncr);
