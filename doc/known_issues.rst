@@ -66,7 +66,7 @@ Weaknesses
   code is still scheduled and written per instance. Hierarchical Verilation
   (``hier_block``) stops with an internal error on the struct type
   parameters of these modules in Verilator 5.052. The Verilator lint of the
-  default build also takes about 6 minutes. The CI run on two
+  default build also takes about 6 minutes and 4 GiB. The CI run on two
   cores has not been timed, and with the 8x8 testbenches in ``make test`` it
   is not expected to fit 30 minutes.
 - The default escape tables built by the C model are unbalanced across the
