@@ -9,3 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*cld_pkg.sv"
 // Tile resets enter the crossing FIFOs, which combine the raw resets of both
 // domains, and assertions sample resets in their disable conditions
 lint_off -rule SYNCASYNCNET -file "*cld_noc_mem*"
+
+// The packet field abort only shares its name with a C library function, and
+// the generated C++ renames it
+lint_off -rule SYMRSVDWORD -file "*cld_pkg.sv" -match "*abort*"
