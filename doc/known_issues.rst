@@ -9,26 +9,15 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-- ``top_small/bursts`` stops in the testbench with a null object reference in
-  its burst generator (``make_ax``) before any burst is sent. The testbench
-  must be fixed. Every burst type and size is still covered at unit level by
-  ``ni_init/bursts``.
-- ``top_small/network_reset`` expects OKAY for a write that the tile master
-  issued in the cycle before the network reset was asserted, where the
-  interface specification requires SLVERR for every burst outstanding at the
-  reset, and then reports a read of those bytes as a data mismatch. The
-  testbench must take its snapshot in the cycle the reset is asserted. The
-  reset behaviour itself is covered by ``ni_init/net_reset_write`` and
-  ``ni_init/net_reset_read``.
 
 Targets not yet measured
 ------------------------
 
-- Zero-load latency on the default tables is measured outside CI only
-  (``make measure``, ``mesh_default/zero_load``: all 4,648 routes within
-  3h+4), because the 8x8 mesh testbench takes about 16 minutes to build.
-  That run predates the escape-load balancing of the table builder and has
-  not been repeated on the current default tables. The other 8x8 mesh tests in ``dv/mesh_default`` (random traffic, the R1 ring,
+- The 8x8 testbenches (``dv/top`` and ``dv/mesh_default``) have not been
+  run on the current design, because their builds take too long (see
+  Weaknesses). The zero-load sweep of all 4,648 default routes passed
+  earlier under ``make measure`` on the escape tables from before the
+  balancing. The other 8x8 mesh tests (random traffic, the R1 ring,
   application-specific tables) have not been run.
 - Saturation throughput of 0.28 flit per node per cycle with adaptive tables:
   measured on the small configuration only (``mesh/small_saturation``). The
@@ -72,12 +61,16 @@ Features not yet built
 Weaknesses
 ----------
 
-- ``make lint test elab`` takes about 40 minutes on an eight-core machine,
-  against the 10 minutes aimed at. Verilator and Yosys elaborate each of the
-  56 routers and interfaces separately, so the default-configuration lint
-  takes about 4.5 minutes and 4 GiB, the elaboration check about 16 minutes
-  and 5 GiB, and each testbench with a mesh of routers several minutes to
-  build.
+- The 8x8 testbenches are slow to build because Verilator writes the
+  evaluation code of every router and interface once per instance (513 MB
+  of C++ in 543 files for ``dv/top``, and 121 MB for ``dv/top_small``).
+  Marking the modules ``no_inline`` keeps one C++ class per module, but its
+  code is still scheduled and written per instance. Hierarchical Verilation
+  (``hier_block``) stops with an internal error on the struct type
+  parameters of these modules in Verilator 5.052. The Verilator lint of the
+  default build also takes about 6 minutes and 4 GiB. The CI run on two
+  cores has not been timed, and with the 8x8 testbenches in ``make test`` it
+  is not expected to fit 30 minutes.
 - The default escape tables built by the C model load the busiest escape
   link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
   between rows 3 and 4. This bounds escape-only throughput at 0.266 flit per
