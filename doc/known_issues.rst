@@ -50,9 +50,10 @@ Features not yet built
 
 - The stream build (``cld_ni_stream`` and ``cld_noc_stream``), with the rules
   of findings R5, S4 and S6 that belong to it.
-- SymbiYosys proofs on one router and on a 3x3 mesh with a 1x1 region, the
-  ``coverage`` and ``formal`` targets, and the place-and-route run
-  (``make pnr``).
+- The SymbiYosys proof on a 3x3 mesh with a 1x1 region, the ``coverage``
+  target and the place-and-route run (``make pnr``). The one-router proof is
+  bounded at depth 10, lets only two ports and two VCs send, and has no full
+  proof (see the formal verification document).
 
 Weaknesses
 ----------
