@@ -15,7 +15,7 @@ You run the proofs with ``make formal``, which calls ``dv/formal/run.sh``. The
 script runs every task of every ``.sby`` file in ``dv/formal``, then builds the
 same harness in Verilator and runs it with random stimulus. Each task is
 reported as passed or failed, and the script ends with a line such as
-``2 passed, 0 failed``. A task that fails, errors, times out or ends
+``3 passed, 0 failed``. A task that fails, errors, times out or ends
 undecided counts as failed, and so does a missing tool.
 
 Router under proof
@@ -100,6 +100,10 @@ Results
      - ``bmc``, depth 10, ``abc bmc3``
      - Local and east ports send, on the escape and express request VCs
      - All properties hold for 10 steps from reset
+   * - ``bmc_adaptive``
+     - ``bmc``, depth 9, ``abc bmc3``
+     - Local and east ports send, on the escape and adaptive request VCs
+     - All properties hold for 9 steps from reset
 
 Depth 10 is the smallest at which a credit fault can show. A flit sent in the
 cycle after reset appears on the output link three cycles later, so the fifth
@@ -107,6 +111,12 @@ flit for one output VC, one more than the downstream buffer holds, can appear
 only in the last step. A copy of the router whose active VCs request the
 switch without a credit fails the proof in that step, and a copy that grants
 busy output VCs fails it with interleaved packets.
+
+The second task covers an adaptive head that falls back to the escape VC and
+meets an escape packet there. Its tenth step did not finish within three
+minutes, so it stops at depth 9. That is too short for a credit fault, which
+the first task covers, but long enough for interleaving, since the copy that
+grants busy output VCs fails the first task in step 6.
 
 The random run in Verilator uses every port as a sender and every VC, with
 routes aimed mostly at ports that exist, for 20,000 cycles after reset. All
@@ -130,11 +140,14 @@ reset is asserted in the first cycle and the idle bus never writes them.
 Not covered
 -----------
 
-- The bounded proof covers ten cycles from reset. No property has a full
-  proof (``mode prove``) yet.
-- The proof lets only two ports send, and only on two of the six VCs, to keep
-  the run short. The adaptive VCs, the response class, table writes and the
-  drain handshake are exercised only by the random run.
+- The bounded proofs cover ten and nine cycles from reset. No property has a
+  full proof (``mode prove``) yet.
+- The proof lets only two ports send, and each task only two of the six VCs,
+  to keep the run short. The response class and the other three input ports
+  are exercised only by the random run.
+- The configuration bus is idle in the proof and in the random run, so table
+  writes, routes from a loaded own table and the drain handshake are not
+  covered here.
 - Adaptive heads are not checked against the adaptive ports of their route.
 - Flit conservation for a tracked packet is not proved. The ``misorder``
   check finds a lost or repeated body flit but not a lost packet.

@@ -1,15 +1,19 @@
 [tasks]
 bmc
+bmc_adaptive
 
 [options]
 mode bmc
-depth 10
+bmc: depth 10
+bmc_adaptive: depth 9
 
 [engines]
-bmc: abc bmc3
+abc bmc3
 
 [script]
-read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_formal.sv --top cld_router_formal -G SENDERS=5'b10010 -G VCS=6'b000101
+# Let the local and east ports send, on two VCs per task
+bmc: read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_formal.sv --top cld_router_formal -G SENDERS=5'b10010 -G VCS=6'b000101
+bmc_adaptive: read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_formal.sv --top cld_router_formal -G SENDERS=5'b10010 -G VCS=6'b000011
 prep -top cld_router_formal
 flatten
 async2sync

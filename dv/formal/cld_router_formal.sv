@@ -54,37 +54,37 @@ module cld_router_formal
     logic [PayloadWidth-1:0] payload;
   } narrow_flit_t;
 
-  narrow_flit_t    [NumPorts-1:0] in_flit;
-  cld_credit_t     [NumPorts-1:0] in_credit;
-  narrow_flit_t    [NumPorts-1:0] out_flit;
-  cld_credit_t     [NumPorts-1:0] out_credit;
-  cld_cfgbus_req_t                cfg_req;
-  cld_cfgbus_rsp_t                cfg_rsp;
-  logic            [MaxNodes-1:0] dest_valid;
-  logic                           idle;
-  cld_route_err_t                 route_err;
+  narrow_flit_t    [NumPorts-1:0]                              in_flit;
+  cld_credit_t     [NumPorts-1:0]                              in_credit;
+  narrow_flit_t    [NumPorts-1:0]                              out_flit;
+  cld_credit_t     [NumPorts-1:0]                              out_credit;
+  cld_cfgbus_req_t                                             cfg_req;
+  cld_cfgbus_rsp_t                                             cfg_rsp;
+  logic            [MaxNodes-1:0]                              dest_valid;
+  logic                                                        idle;
+  cld_route_err_t                                              route_err;
 
   // Upstream state per input VC
-  logic [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] up_credit_q;
-  logic [NumPorts-1:0][NumVcs-1:0]                  up_open_q;
-  logic [NumPorts-1:0][NumVcs-1:0][   SeqWidth-1:0] up_seq_q;
+  logic            [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] up_credit_q;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  up_open_q;
+  logic            [NumPorts-1:0][NumVcs-1:0][   SeqWidth-1:0] up_seq_q;
 
   // Downstream state per output VC
-  logic [NumPorts-1:0][NumVcs-1:0][ LevelWidth-1:0] down_level_q;
-  logic [NumPorts-1:0][NumVcs-1:0]                  down_open_q;
-  cld_port_t [NumPorts-1:0][NumVcs-1:0]             down_port_q;
-  cld_vc_t [NumPorts-1:0][NumVcs-1:0]               down_vc_q;
-  logic [NumPorts-1:0][NumVcs-1:0][   SeqWidth-1:0] down_seq_q;
+  logic            [NumPorts-1:0][NumVcs-1:0][ LevelWidth-1:0] down_level_q;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  down_open_q;
+  cld_port_t       [NumPorts-1:0][NumVcs-1:0]                  down_port_q;
+  cld_vc_t         [NumPorts-1:0][NumVcs-1:0]                  down_vc_q;
+  logic            [NumPorts-1:0][NumVcs-1:0][   SeqWidth-1:0] down_seq_q;
 
   // Checks, one bit per input or output VC
-  logic [NumPorts-1:0][NumVcs-1:0] credit_spare;
-  logic [NumPorts-1:0][NumVcs-1:0] overflow;
-  logic [NumPorts-1:0][NumVcs-1:0] level_high;
-  logic [NumPorts-1:0][NumVcs-1:0] interleave;
-  logic [NumPorts-1:0][NumVcs-1:0] misorder;
-  logic [NumPorts-1:0][NumVcs-1:0] wrong_port;
-  logic [NumPorts-1:0][NumVcs-1:0] wrong_vc;
-  logic [NumPorts-1:0]             vc_range;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  credit_spare;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  overflow;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  level_high;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  interleave;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  misorder;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  wrong_port;
+  logic            [NumPorts-1:0][NumVcs-1:0]                  wrong_vc;
+  logic            [NumPorts-1:0]                              vc_range;
 
   // Keep the table and the bus idle
   always_comb begin
@@ -107,11 +107,11 @@ module cld_router_formal
         escape = send_route_i[p].escape;
       end
 
-      tag.seq         = head ? '0 : up_seq_q[p][send_vc_i[p]];
-      tag.source_vc   = send_vc_i[p];
+      tag.seq = head ? '0 : up_seq_q[p][send_vc_i[p]];
+      tag.source_vc = send_vc_i[p];
       tag.source_port = cld_port_t'(p);
-      tag.escape      = escape;
-      tag.dst         = send_dst_i[p];
+      tag.escape = escape;
+      tag.dst = send_dst_i[p];
 
       in_flit[p].valid = send_i[p] && Present[p] && SENDERS[p] && send_vc_i[p] < cld_vc_t'(NumVcs) &&
           VCS[send_vc_i[p]] &&
@@ -248,8 +248,7 @@ module cld_router_formal
         misorder[p][v] = arrive && !out_flit[p].head && tag.seq != down_seq_q[p][v];
 
         // Escape and express heads keep their VC and leave by the escape port
-        wrong_port[p][v] = arrive && out_flit[p].head && !adaptive &&
-            tag.escape != cld_port_t'(p);
+        wrong_port[p][v] = arrive && out_flit[p].head && !adaptive && tag.escape != cld_port_t'(p);
         wrong_vc[p][v] = arrive && out_flit[p].head &&
             (adaptive ? (cld_vc_t'(v) != class_base && cld_vc_t'(v) != class_base + 1'b1) :
                         cld_vc_t'(v) != tag.source_vc);

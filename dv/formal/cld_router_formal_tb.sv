@@ -5,17 +5,17 @@ module cld_router_formal_tb;
 
   localparam int unsigned Cycles = 20000;
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic          [NumPorts-1:0]           send;
-  cld_vc_t       [NumPorts-1:0]           send_vc;
-  logic          [NumPorts-1:0]           send_tail;
-  cld_route_t    [NumPorts-1:0]           send_route;
-  cld_endpoint_t [NumPorts-1:0]           send_dst;
-  logic          [NumPorts-1:0]           return_credit;
-  cld_vc_t       [NumPorts-1:0]           return_vc;
-  logic          [PatienceWidth-1:0]      patience;
-  int unsigned                            flits_out;
+  logic                              clk;
+  logic                              rst_n;
+  logic          [     NumPorts-1:0] send;
+  cld_vc_t       [     NumPorts-1:0] send_vc;
+  logic          [     NumPorts-1:0] send_tail;
+  cld_route_t    [     NumPorts-1:0] send_route;
+  cld_endpoint_t [     NumPorts-1:0] send_dst;
+  logic          [     NumPorts-1:0] return_credit;
+  cld_vc_t       [     NumPorts-1:0] return_vc;
+  logic          [PatienceWidth-1:0] patience;
+  int unsigned                       flits_out;
 
   cld_router_formal u_harness (
       .clk_i(clk),
@@ -37,9 +37,9 @@ module cld_router_formal_tb;
   // Draw free inputs after every rising edge
   task automatic draw();
     for (int p = 0; p < NumPorts; p++) begin
-      send[p]       = ($urandom_range(3) != 0);
-      send_vc[p]    = cld_vc_t'($urandom_range(NumVcs - 1));
-      send_tail[p]  = ($urandom_range(2) == 0);
+      send[p] = ($urandom_range(3) != 0);
+      send_vc[p] = cld_vc_t'($urandom_range(NumVcs - 1));
+      send_tail[p] = ($urandom_range(2) == 0);
       send_route[p] = cld_route_t'($urandom);
       // Aim most routes at a port that exists, so heads are forwarded, not sunk
       send_route[p].unroutable = 1'b0;

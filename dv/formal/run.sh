@@ -5,6 +5,7 @@ set -u -o pipefail
 cd "$(dirname "$0")/../.."
 build_root=${BUILD_ROOT:-build}/formal
 jobs=${JOBS:-2}
+task_timeout=${TASK_TIMEOUT:-600}
 mkdir -p "$build_root"
 passed=0
 failed=0
@@ -28,30 +29,47 @@ for tool in sby yosys verilator; do
   fi
 done
 
-# Run each task of each proof file
+# Run one proof task and leave its result in its folder
+run_task() {
+  local sby_file=$1 task=$2 dir=$3 log=$4
+  local start=$SECONDS
+  timeout "$task_timeout" sby -f -d "$dir" "$sby_file" "$task" >"$log" 2>&1
+  echo $((SECONDS - start)) >"$dir.seconds"
+}
+
+# Start every task of every proof file, at most JOBS at a time
+names=()
 for sby_file in dv/formal/*.sby; do
   base=$(basename "$sby_file" .sby)
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^#/d;/^$/d;p}' "$sby_file" | awk '{print $1}')
-  for task in ${tasks:-default}; do
-    name="$base/$task"
+  if [ -z "$tasks" ]; then
+    report "$base" fail "no [tasks] section"
+    continue
+  fi
+  for task in $tasks; do
     dir="$build_root/${base}_$task"
-    rm -rf "$dir"
-    echo "[run] $name"
-    start=$SECONDS
-    if [ "$task" = default ]; then
-      sby -f -d "$dir" "$sby_file" >"$build_root/${base}_$task.log" 2>&1
-    else
-      sby -f -d "$dir" "$sby_file" "$task" >"$build_root/${base}_$task.log" 2>&1
-    fi
-    status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
-    detail="${status:-no status}, $((SECONDS - start)) s"
-    if [ "$status" = PASS ]; then
-      report "$name" pass "$detail"
-    else
-      report "$name" fail "$detail, log $build_root/${base}_$task.log"
-      tail -n 5 "$build_root/${base}_$task.log"
-    fi
+    rm -rf "$dir" "$dir.seconds"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    echo "[run] $base/$task"
+    run_task "$sby_file" "$task" "$dir" "$dir.log" &
+    names+=("$base/$task")
   done
+done
+wait
+
+# Report each task
+for name in "${names[@]}"; do
+  dir="$build_root/${name/\//_}"
+  status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
+  detail="${status:-no status}, $(cat "$dir.seconds" 2>/dev/null || echo ?) s"
+  if [ "$status" = PASS ]; then
+    report "$name" pass "$detail"
+  else
+    report "$name" fail "$detail, log $dir.log"
+    tail -n 5 "$dir.log"
+  fi
 done
 
 # Build and run the harness in Verilator with its concurrent assertions
