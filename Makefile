@@ -13,7 +13,7 @@ ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 TESTBENCHES ?= $(filter $(LARGE_BENCHES),$(ALL_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
-.PHONY: all lint test elab measure mutants model synth place clean
+.PHONY: all lint test elab measure mutants formal model synth place clean
 
 all: lint test elab
 
@@ -77,6 +77,10 @@ place:
 	set -o pipefail; CLD_ODB=$(SYNTH_RESULTS)/3_place.odb CLD_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
 	  $(STA_ENV) openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_place_wc.rpt
 	@grep -E "^(wns|tns|cells)" $(SYNTH_WORK)/timing_place_wc.rpt
+
+# Prove the router properties with SymbiYosys and run the same harness in Verilator
+formal:
+	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) dv/formal/run.sh
 
 # Run the mutant table rows of the units enabled in CI
 mutants:

@@ -33,7 +33,10 @@ that issues the chunks to the region's AXI4 ports through the region wrapper.
    target
    verification_mesh
    verification_top
+   verification_stream
+   formal
    stream
    stream_design
+   stream_tile
    design_review
    known_issues

@@ -15,7 +15,7 @@ failures=()
 
 # Compile the generated C++ at -O1 rather than the default -Os, which takes
 # about 1.7 times as long on the router and interface code
-make_flags="OPT_FAST=-O1"
+make_flags="OPT_FAST=${OPT_FAST:--O1}"
 
 # Give regenerated files whose text did not change their old timestamps, so
 # that make recompiles only what a source edit touched. Verilator rewrites
