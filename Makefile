@@ -5,6 +5,7 @@ BUILD ?= build
 JOBS ?= 2
 PARALLEL_BUILDS ?= 2
 MUTANT_PARALLEL ?= 4
+USE_LIBRARIES ?= 1
 BUILDS ?= $(sort $(patsubst rtl/%.f,%,$(wildcard rtl/cld_noc_*.f)))
 
 # Build the two 8x8 testbenches first, because they take longest
@@ -30,12 +31,13 @@ lint-%:
 
 # Run every testbench's CI list
 test:
-	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) dv/run_suite.sh $(TESTBENCHES)
+	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) USE_LIBRARIES=$(USE_LIBRARIES) \
+	  dv/run_suite.sh $(TESTBENCHES)
 
 # Run the long measurements outside CI, reusing the testbenches that make test built
 measure:
-	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) TEST_LIST=measure.txt \
-	  TEST_TIMEOUT=7200 dv/run_suite.sh $(MEASURE_BENCHES)
+	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) USE_LIBRARIES=$(USE_LIBRARIES) \
+	  TEST_LIST=measure.txt TEST_TIMEOUT=7200 dv/run_suite.sh $(MEASURE_BENCHES)
 
 # Elaborate every shipped build in Yosys and look for latches, loops, undriven
 # and multiply driven nets

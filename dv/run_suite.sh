@@ -4,6 +4,9 @@ set -u -o pipefail
 
 build_root=${BUILD_ROOT:-build}
 mkdir -p "$build_root"
+library_root="$(cd "$build_root" && pwd)/lib"
+use_libraries=${USE_LIBRARIES:-1}
+run_id="$$.$(date +%s%N)"
 jobs=${JOBS:-2}
 test_timeout=${TEST_TIMEOUT:-900}
 list_name=${TEST_LIST:-tests.txt}
@@ -37,6 +40,93 @@ keep_unchanged() {
   rm -rf "$dir/previous"
 }
 
+# Print a Verilator file list with the lists it names expanded in place
+expand_list() {
+  local line
+  while read -r line; do
+    case "$line" in
+      ''|'//'*) ;;
+      '-f '*) expand_list "${line#-f }" ;;
+      *) echo "$line" ;;
+    esac
+  done <"$1"
+}
+
+# Build one module as a library for one configuration, once in a suite run.
+# Several benches can ask for the same library at once, so the build holds a
+# lock on its folder and leaves a stamp naming the run.
+build_library() {
+  local module=$1 config=$2 rtl_list=$3
+  local dir="$library_root/${module}_$config" define=()
+  [ "$config" = default ] || define=("+define+CLD_LIB_${config^^}")
+  mkdir -p "$dir"
+  (
+    flock 9
+    [ "$(cat "$dir/stamp" 2>/dev/null)" = "$run_id" ] && exit 0
+    start=$SECONDS
+    rm -f "$dir/stamp"
+    echo "[library] $module ($config)"
+
+    # Set the previous output aside for keep_unchanged
+    rm -rf "$dir/previous"
+    mkdir -p "$dir/previous"
+    find "$dir" -maxdepth 1 -type f \( -name 'V*.cpp' -o -name 'V*.h' -o -name 'V*.mk' \
+      -o -name "${module}_prot.*" \) -exec mv -t "$dir/previous" {} +
+
+    if ! verilator --cc --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
+        -Wno-style --lib-create "${module}_prot" --top-module "${module}_lib" "${define[@]}" \
+        -f "$rtl_list" "dv/lib/${module}_lib.sv" -Mdir "$dir" >"$dir/build.log" 2>&1; then
+      tail -n 30 "$dir/build.log"
+      exit 1
+    fi
+    keep_unchanged "$dir"
+    # shellcheck disable=SC2086
+    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags "lib${module}_prot.a" \
+        >>"$dir/build.log" 2>&1; then
+      tail -n 30 "$dir/build.log"
+      exit 1
+    fi
+    echo "$run_id" >"$dir/stamp"
+    echo "[library] $module ($config) built in $((SECONDS - start)) s"
+  ) 9>"$dir/lock"
+}
+
+# Write the bench's file list. Each module named in the bench's libraries.txt
+# is taken from a prebuilt library, behind a shell that checks its parameters.
+bench_list() {
+  local tb=$1 dir=$2 module config bench_config=""
+  if [ "$use_libraries" = 0 ] || [ ! -f "dv/$tb/libraries.txt" ]; then
+    echo "-f dv/$tb/tb.f" >"$dir/tb.f"
+    return 0
+  fi
+  expand_list "dv/$tb/tb.f" >"$dir/tb.f"
+  grep -E '^(--timescale|rtl/)' "$dir/tb.f" >"$dir/rtl.f"
+
+  while read -r module config _; do
+    case "$module" in ''|'#'*) continue ;; esac
+
+    # Refuse mixed configurations, because one define selects them for the bench
+    case "$config" in
+      small|default) ;;
+      *) echo "[build] $tb: libraries.txt names no configuration for $module"; return 1 ;;
+    esac
+    if [ -n "$bench_config" ] && [ "$config" != "$bench_config" ]; then
+      echo "[build] $tb: libraries.txt mixes configurations $bench_config and $config"
+      return 1
+    fi
+    if [ -z "$bench_config" ]; then
+      bench_config=$config
+      [ "$config" = default ] || echo "+define+CLD_LIB_${config^^}" >>"$dir/tb.f"
+    fi
+
+    build_library "$module" "$config" "$dir/rtl.f" || return 1
+    grep -v -E "^rtl/.*/$module\.sv$" "$dir/tb.f" >"$dir/tb.f.new"
+    mv "$dir/tb.f.new" "$dir/tb.f"
+    printf '%s\n' "dv/lib/$module.sv" "$library_root/${module}_$config/${module}_prot.sv" \
+      "$library_root/${module}_$config/lib${module}_prot.a" >>"$dir/tb.f"
+  done <"dv/$tb/libraries.txt"
+}
+
 # Build one testbench
 build_tb() {
   local tb=$1
@@ -45,6 +135,8 @@ build_tb() {
   mkdir -p "$dir"
   rm -f "$dir/Vtb"
   echo "[build] $tb"
+  bench_list "$tb" "$dir" || return 1
+  local verilate_start=$SECONDS
 
   # Set the previous output aside for keep_unchanged
   rm -rf "$dir/previous"
@@ -52,14 +144,16 @@ build_tb() {
   find "$dir" -maxdepth 1 -type f \( -name 'Vtb*.cpp' -o -name 'Vtb*.h' -o -name 'Vtb*.mk' \) \
     -exec mv -t "$dir/previous" {} +
 
+  # Keep $fatal at elaboration an error, because -Wno-fatal would otherwise
+  # let a library shell with the wrong parameters build
   if ! verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
-      -Wno-fatal -Wno-lint -Wno-style --prefix Vtb -f "dv/$tb/tb.f" -Mdir "$dir" -o Vtb \
-      >"$dir/build.log" 2>&1; then
+      -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL --prefix Vtb -f "$dir/tb.f" \
+      -Mdir "$dir" -o Vtb >"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1
   fi
   keep_unchanged "$dir"
-  echo "[build] $tb verilated in $((SECONDS - start)) s," \
+  echo "[build] $tb verilated in $((SECONDS - verilate_start)) s," \
     "$(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
   # shellcheck disable=SC2086
   if ! make -C "$dir" -f Vtb.mk -j "$jobs" $make_flags >>"$dir/build.log" 2>&1; then

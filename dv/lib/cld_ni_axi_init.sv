@@ -1,0 +1,67 @@
+// Initiator interface from a prebuilt library
+
+module cld_ni_axi_init
+  import cld_pkg::*;
+#(
+    parameter cld_cfg_t CFG = CldDefaultCfg,
+    parameter type tile_req_t = cld_tile_req_t,
+    parameter type tile_rsp_t = cld_tile_rsp_t,
+    parameter type flit_t = cld_flit_t,
+    parameter type credit_t = cld_credit_t
+) (
+    input logic clk_tile_i,
+    input logic rst_tile_ni,
+    input tile_req_t axi_req_i,
+    output tile_rsp_t axi_rsp_o,
+    input logic clk_noc_i,
+    input logic rst_noc_ni,
+    input cld_node_t node_id_i,
+    output flit_t inj_flit_o,
+    input credit_t inj_credit_i,
+    input flit_t ej_flit_i,
+    output credit_t ej_credit_o,
+    input logic [MaxNodes-1:0] dest_valid_i,
+    input cld_cfgbus_req_t cfg_req_i,
+    output cld_cfgbus_rsp_t cfg_rsp_o,
+    output logic idle_o,
+    output cld_unroute_t unroute_o,
+    output logic irq_o
+);
+
+`ifdef CLD_LIB_SMALL
+  localparam cld_cfg_t LibraryCfg = CldSmallCfg;
+`else
+  localparam cld_cfg_t LibraryCfg = CldDefaultCfg;
+`endif
+
+  // Check the parameters against the library build
+  if (CFG != LibraryCfg) begin : g_cfg_check
+    $fatal(1, "cld_ni_axi_init library was built for another configuration");
+  end
+  if (type(tile_req_t) != type(cld_tile_req_t) || type(tile_rsp_t) != type(cld_tile_rsp_t) ||
+      type(flit_t) != type(cld_flit_t) || type(credit_t) != type(cld_credit_t))
+  begin : g_type_check
+    $fatal(1, "cld_ni_axi_init library was built for the default tile and link types");
+  end
+
+  cld_ni_axi_init_prot u_library (
+      .clk_tile_i(clk_tile_i),
+      .rst_tile_ni(rst_tile_ni),
+      .axi_req_i(axi_req_i),
+      .axi_rsp_o(axi_rsp_o),
+      .clk_noc_i(clk_noc_i),
+      .rst_noc_ni(rst_noc_ni),
+      .node_id_i(node_id_i),
+      .inj_flit_o(inj_flit_o),
+      .inj_credit_i(inj_credit_i),
+      .ej_flit_i(ej_flit_i),
+      .ej_credit_o(ej_credit_o),
+      .dest_valid_i(dest_valid_i),
+      .cfg_req_i(cfg_req_i),
+      .cfg_rsp_o(cfg_rsp_o),
+      .idle_o(idle_o),
+      .unroute_o(unroute_o),
+      .irq_o(irq_o)
+  );
+
+endmodule
