@@ -164,10 +164,11 @@ Pipeline
      - Register at its end
    * - Stage 1
      - Buffer write or bypass, output VC selection, VC allocation,
-       speculative switch allocation, lookahead table read
-     - Switch input register, crossbar selects
+       speculative switch allocation
+     - Switch input register, crossbar selects, lookahead destination,
+       port and class
    * - Stage 2
-     - Crossbar
+     - Crossbar, lookahead table read
      - Output register (flit and next-hop route)
    * - Link
      - Wire only
@@ -233,9 +234,11 @@ router reads its own table between the input pins and the input register. At
 the destination node the route is the header's destination port with an empty
 adaptive mask.
 
-In stage 1 the router reads, for the head that each input port sends, the
+In stage 2 the router reads, for the head in each switch input register, the
 entry for its destination in the copy of the chosen output port's neighbour,
-and puts the result in the route sideband. If that neighbour is the
+and puts the result in the route sideband. The read runs beside the crossbar
+and lands in the output register with the flit, so an unroutable mark reaches
+the next router in the same cycle as the head. If that neighbour is the
 destination node, the sideband carries the destination port and an empty
 mask. Flits sent to the local port or an access point carry a zero route.
 

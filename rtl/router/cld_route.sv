@@ -26,7 +26,7 @@ module cld_route
     input  flit_t      [NumPorts-1:0] in_flit_i,
     output cld_route_t [NumPorts-1:0] in_route_o,
 
-    // Lookahead for the flit each input port sends
+    // Lookahead for the flit in each switch input register
     input  cld_endpoint_t [NumPorts-1:0] next_dst_i,
     input  cld_port_t     [NumPorts-1:0] next_port_i,
     input  logic          [NumPorts-1:0] next_rsp_i,

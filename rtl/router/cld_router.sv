@@ -85,6 +85,9 @@ module cld_router
   cld_endpoint_t  [NumPorts-1:0]                                next_dst;
   cld_port_t      [NumPorts-1:0]                                next_port;
   logic           [NumPorts-1:0]                                next_rsp;
+  cld_endpoint_t  [NumPorts-1:0]                                next_dst_q;
+  cld_port_t      [NumPorts-1:0]                                next_port_q;
+  logic           [NumPorts-1:0]                                next_rsp_q;
   cld_route_t     [NumPorts-1:0]                                next_route;
 
   // Route errors
@@ -111,9 +114,9 @@ module cld_router
       .dest_valid_o(dest_valid_o),
       .in_flit_i(in_flit_i),
       .in_route_o(in_route),
-      .next_dst_i(next_dst),
-      .next_port_i(next_port),
-      .next_rsp_i(next_rsp),
+      .next_dst_i(next_dst_q),
+      .next_port_i(next_port_q),
+      .next_rsp_i(next_rsp_q),
       .next_route_o(next_route),
       .head_i(head_routable),
       .head_route_i(head_route),
@@ -263,18 +266,30 @@ module cld_router
       .out_flit_o(out_flit_o)
   );
 
-  // Feed the lookahead with each input winner
+  // Collect each input winner for the lookahead
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       next_dst[p]  = '0;
       next_port[p] = '0;
       next_rsp[p]  = 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
-        if (sw_win[p][v]) begin
-          next_dst[p]  = cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]);
-          next_port[p] = sw_port[p][v];
-          next_rsp[p]  = (v >= int'(VcRspEscape));
-        end
+        next_dst[p] |= cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]) &
+            {EndpointWidth{sw_win[p][v]}};
+        next_port[p] |= sw_port[p][v] & {$bits(cld_port_t){sw_win[p][v]}};
+        next_rsp[p] |= sw_win[p][v] && (v >= int'(VcRspEscape));
+      end
+    end
+  end
+
+  // Register the winner beside the switch input register
+  // The table copy is read from these in the crossbar cycle, off the allocation path. They
+  // load with the switch register and are used only with it, so they have no reset.
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (sw_win[p] != '0) begin
+        next_dst_q[p]  <= next_dst[p];
+        next_port_q[p] <= next_port[p];
+        next_rsp_q[p]  <= next_rsp[p];
       end
     end
   end

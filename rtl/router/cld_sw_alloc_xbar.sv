@@ -25,7 +25,7 @@ module cld_sw_alloc_xbar
     // VC allocation of the same cycle, for speculative heads
     input logic [NUM_PORTS-1:0][NumVcs-1:0] vc_gnt_i,
 
-    // Winner of each input port, and its next-hop route
+    // Winner of each input port, and the next-hop route of the flit in its switch register
     output logic       [NUM_PORTS-1:0][NumVcs-1:0] win_o,
     input  cld_route_t [NUM_PORTS-1:0]             next_route_i,
 
@@ -68,6 +68,7 @@ module cld_sw_alloc_xbar
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 select_q;
   flit_t     [NUM_PORTS-1:0]                                 switch_d;
   flit_t     [NUM_PORTS-1:0]                                 switch_q;
+  flit_t     [NUM_PORTS-1:0]                                 switch_route;
   flit_t     [NUM_PORTS-1:0]                                 out_d;
   flit_t     [NUM_PORTS-1:0]                                 out_data_q;
   logic      [NUM_PORTS-1:0]                                 out_valid_q;
@@ -112,25 +113,21 @@ module cld_sw_alloc_xbar
   end
 
   // Collect the winner of each input port
+  // The grant is one-hot, so the fields are merged by AND-OR rather than a priority chain.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      win_spec[p]  = 1'b0;
-      win_sink[p]  = 1'b0;
-      win_vc_ok[p] = 1'b0;
+      win_spec[p]  = |(input_gnt[p] & req_spec_i[p]);
+      win_sink[p]  = |(input_gnt[p] & req_sink_i[p]);
+      win_vc_ok[p] = |(input_gnt[p] & vc_gnt_i[p]);
       win_level[p] = '0;
       win_port[p]  = '0;
       win_vc[p]    = '0;
       win_flit[p]  = '0;
       for (int v = 0; v < NumVcs; v++) begin
-        if (input_gnt[p][v]) begin
-          win_spec[p]  = req_spec_i[p][v];
-          win_sink[p]  = req_sink_i[p][v];
-          win_vc_ok[p] = vc_gnt_i[p][v];
-          win_level[p] = req_level_i[p][v];
-          win_port[p]  = req_port_i[p][v];
-          win_vc[p]    = req_vc_i[p][v];
-          win_flit[p]  = front_flit_i[p][v];
-        end
+        win_level[p] |= req_level_i[p][v] & {LevelWidth{input_gnt[p][v]}};
+        win_port[p]  |= req_port_i[p][v] & {$bits(cld_port_t){input_gnt[p][v]}};
+        win_vc[p]    |= req_vc_i[p][v] & {$bits(cld_vc_t){input_gnt[p][v]}};
+        win_flit[p]  |= front_flit_i[p][v] & {$bits(flit_t){input_gnt[p][v]}};
       end
     end
   end
@@ -212,9 +209,6 @@ module cld_sw_alloc_xbar
       switch_d[p]       = win_flit[p];
       switch_d[p].valid = input_sent[p];
       switch_d[p].vc    = win_vc[p];
-      if (win_flit[p].head) begin
-        switch_d[p].route = next_route_i[p];
-      end
     end
   end
 
@@ -227,10 +221,22 @@ module cld_sw_alloc_xbar
     end
   end
 
+  // Load the flit on any input grant and take only the valid bit from the output
+  // arbitration, which keeps the output grant off the enable of every data bit.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (input_sent[p]) begin
+      if (input_any[p]) begin
         switch_q[p] <= switch_d[p];
+      end
+    end
+  end
+
+  // Merge the lookahead route into heads
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      switch_route[p] = switch_q[p];
+      if (switch_q[p].head) begin
+        switch_route[p].route = next_route_i[p];
       end
     end
   end
@@ -240,9 +246,7 @@ module cld_sw_alloc_xbar
     for (int o = 0; o < NUM_PORTS; o++) begin
       out_d[o] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (select_q[o][p]) begin
-          out_d[o] = switch_q[p];
-        end
+        out_d[o] |= switch_route[p] & {$bits(flit_t){select_q[o][p]}};
       end
     end
   end
