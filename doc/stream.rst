@@ -249,7 +249,10 @@ Resets of one domain
        discards the rest of it through TLAST, so its remaining beats never
        start a new frame. The receive port ends a frame it had started with
        an empty beat marked with TUSER and TLAST, so the old beats never join
-       the next frame.
+       the next frame. The tile side sees the network reset through a
+       synchronizer, so a transmit port can still take beats in the first
+       five tile cycles of the reset. Those beats are discarded with the rest
+       of their frame, even a frame that starts in those cycles.
 
 No port accepts a transfer while the logic behind it is in reset. A frame
 offered in the first cycle after a reset ends is accepted once the port
