@@ -9,75 +9,84 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
+None at present.
+
+Missed targets
+--------------
+
+- Saturation throughput on the default configuration is 0.150 flit per node
+  per cycle with adaptive tables and 0.118 with escape-only tables
+  (``make measure``, ``mesh_default/saturation_adaptive`` and
+  ``mesh_default/saturation_escape``), against the target of 0.28. The small
+  configuration reaches 0.314 (``mesh/small_saturation``). The model's
+  escape-load bound for the balanced default tables is 0.266, and one VC per
+  class and kind with a five-cycle credit loop carries at most 0.8 flit per
+  cycle, so head-of-line blocking behind a packet that waits for a busy
+  escape VC is the likely limit. It has not been analysed further, and the
+  balancing of the escape tables is the only change made for this target.
+- The express bound is missed by one cycle on the default configuration.
+  Of 710,824 express packets in 200,000 cycles, one packet over 5 hops took
+  32 cycles against 3h+16 = 31, and every other packet kept a margin of at
+  least 2 cycles (``make measure``, ``mesh_default/express_bound``). The
+  cause has not been traced. ``express_bound_seed2`` has not been run.
+- The placed router misses the 2,083 ps network clock at the slow corner.
+  The first placement gave -136 ps after detailed placement, with the worst
+  paths ending at the lookahead route of the switch input register. After
+  the table read was moved into the crossbar stage and the winner selects
+  were made one-hot, the worst slack after detailed placement is -120 ps
+  (TNS -534 ns, against -136 ns before), on paths from a VC buffer read
+  pointer through switch allocation to the buffer storage and write-pointer
+  enables (``make place SYNTH_DESIGN=cld_syn_router_narrow``). The
+  synthesized netlist of that router meets the clock by +219 ps without
+  wires. The router was placed
+  with a 64-bit payload from the same RTL, because the full 256-bit router
+  does not place in reasonable time, so the full-size slack will be worse.
+  The next change would write every arriving flit into its buffer and let
+  the grant move only the read pointer and the credit.
+- ``.ci/run`` takes longer than the 30 minutes aimed at on two cores (figure
+  in the README). Most of the time goes to the Verilator lint of the two 8x8
+  builds and to the mutant runs.
 
 Targets not yet measured
 ------------------------
 
-- The 8x8 testbenches (``dv/top`` and ``dv/mesh_default``) have not been
-  run on the current design, because their builds take too long (see
-  Weaknesses). The zero-load sweep of all 4,648 default routes passed
-  earlier under ``make measure`` on the escape tables from before the
-  balancing. The other 8x8 mesh tests (random traffic, the R1 ring,
-  application-specific tables) have not been run.
-- Saturation throughput of 0.28 flit per node per cycle with adaptive tables:
-  measured on the small configuration only (``mesh/small_saturation``). The
-  default-configuration run is in ``dv/mesh_default`` for ``make measure``.
-- Express latency at most 3h+16: measured on the small configuration only
-  (``mesh/small_express``).
-- Interface bandwidth of 90% of the tile port: the unit figure is 100% with an
-  ideal target (``ni_init/bandwidth``). The top-level measurement on the 8x8
-  build (``dv/top``, ``make measure``) has not been run, and neither have the
-  other 8x8 top-level tests in that list (smoke, west-edge detour, access-point
-  spread).
-- The placed router misses the 2,083 ps network clock by 136 ps at the slow
-  corner (``make place SYNTH_DESIGN=cld_syn_router_narrow``). The failing
-  paths run from a VC buffer read pointer through switch allocation and the
-  next router's table read, and end at the route field of the switch input
-  register. The router was placed with a 64-bit payload from the same RTL,
-  because the full 256-bit router does not place in reasonable time, so the
-  full-size slack will be worse. The flow's timing repair after placement,
-  run by hand, stalls at -83 ps, so the fix must be made in the RTL.
+- Interface bandwidth of the stream build on the default configuration is
+  measured by ``top_stream/bandwidth`` in ``make test``. The small
+  configuration gives 16.00 bytes per tile cycle, 100% of the tile port.
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
-  routing and the gate-level test have not been run. The synthesized units
-  meet their clocks without wires (figures in the README).
+  routing and the gate-level test have not been run, and the stream units
+  (``cld_ni_stream``, ``cld_region_wrap_stream``) have not been synthesized.
 - The clock crossings of ``cld_ni_axi_init`` are declared asynchronous, so no
   maximum-delay limit keeps the bits of a Gray-coded pointer within one
   period of each other. That skew must be checked after routing.
-- In synthesis the RAM wrapper holds each macro's read data in a 256-bit
-  register, because the ASAP7 macro defines its output only in the cycle
-  after a read. The reorder buffer uses read data only in that cycle, so the
-  1,024 hold flops of each initiator could go if the wrapper's rule were
-  relaxed to match the macro.
+- The 8x8 mesh tests outside CI (random traffic, the R1 ring,
+  application-specific tables, ``make measure``) have not been run on the
+  current design.
 
 Features not yet built
 ----------------------
 
-- The stream build (``cld_ni_stream`` and ``cld_noc_stream``), with the rules
-  of findings R5, S4 and S6 that belong to it.
-- The SymbiYosys proof on a 3x3 mesh with a 1x1 region, the ``coverage``
-  target and the place-and-route run (``make pnr``). The one-router proof is
-  bounded at depth 10, lets only two ports and two VCs send, and has no full
-  proof (see the formal verification document).
+- The SymbiYosys proof on a 3x3 mesh with a 1x1 region. The one-router proof
+  is bounded at depths 10 and 9, lets only two ports and two VCs of the
+  request class send, and has no full proof (see :doc:`formal`).
+- The ``coverage`` target (90% of lines and branches with the test plan's
+  cover points) and the place-and-route run (``make pnr``).
 
 Weaknesses
 ----------
 
-- The 8x8 testbenches are slow to build because Verilator writes the
-  evaluation code of every router and interface once per instance (513 MB
-  of C++ in 543 files for ``dv/top``, and 121 MB for ``dv/top_small``).
-  Marking the modules ``no_inline`` keeps one C++ class per module, but its
-  code is still scheduled and written per instance. Hierarchical Verilation
-  (``hier_block``) stops with an internal error on the struct type
-  parameters of these modules in Verilator 5.052. The Verilator lint of the
-  default build also takes about 6 minutes and 4 GiB. The CI run on two
-  cores has not been timed, and with the 8x8 testbenches in ``make test`` it
-  is not expected to fit 30 minutes.
+- The Verilator lint of each 8x8 build takes about 6.5 minutes and 4 GiB,
+  because Verilator writes the logic of every router and interface instance
+  out separately. Hierarchical Verilation stops with an internal error on the
+  struct type parameters in Verilator 5.052. The testbenches avoid the cost
+  by taking the router and the initiator interface from libraries built once
+  per configuration. Those libraries exist for ``CldDefaultCfg`` and
+  ``CldSmallCfg`` only, have no trace output, and have not been tried with
+  coverage.
 - The default escape tables built by the C model load the busiest escape
   link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
-  between rows 3 and 4. This bounds escape-only throughput at 0.266 flit per
-  node per cycle, below the adaptive target of 0.28, so that target depends
-  on how little traffic falls back to escape. The 8x8 mesh tests
-  (``dv/mesh_default``) have not been run on these tables.
+  between rows 3 and 4 (5.62 before balancing). Further balancing is limited
+  by keeping the dependency graph acyclic.
 - The router requests escape at once when no adaptive VC is grantable, which
   is the fix for finding S2. On router-to-router links the escape patience
   then acts only when an adaptive VC is grantable but the head lost
@@ -86,29 +95,43 @@ Weaknesses
 - The clear handshake of the asynchronous FIFO is tested in RTL simulation
   only (``common_units/async_*``), where a synchronizer never goes
   metastable. The close bound of three edges and the tolerance of one cycle
-  of skew between the handshake bits rest on review, not on a test.
+  of skew between the handshake bits rest on review, not on a test. The
+  FIFO's Gray pointers have no asynchronous reset. The handshake clears them
+  before either side opens, because a reset-time clear would move a pointer
+  under the other side's open synchronizer.
+- In synthesis the RAM wrapper holds each macro's read data in a 256-bit
+  register, because the ASAP7 macro defines its output only in the cycle
+  after a read. The reorder buffer uses read data only in that cycle, so the
+  1,024 hold flops of each initiator could go if the wrapper's rule were
+  relaxed to match the macro.
 - The reorder-buffer case ``rob_list_same_cycle`` reaches an append and a
   pop of a one-entry list in the same cycle only through a fixed wait after
   the answer, so a change in the read engine's latency would make it miss
   that cycle without failing. The random tests of ``dv/rob`` reach it 3
   times on the slot lists and 25 times on the entry lists, a count taken once
   by hand with a display on a copy of the list module.
+- RREADY and BREADY of the region AXI multiplexer follow the RID and BID
+  inputs, so they are unknown whenever a region drives unknown IDs, even with
+  RVALID and BVALID low.
+- ``cld_cfg_t.flit_width`` is read by no unit. The flit width is set by the
+  ``flit_t`` type parameter.
 - When a tile endpoint and an access point of one node, or two access points
   of one node, report an unroutable destination in the same cycle, the stream
   top passes only one report to the configuration block. UNROUTE then misses
   the overflow flag that the second report would have set.
-- A stream tile port sees a network reset through a synchronizer, so it can
-  accept beats in the first five tile cycles of the reset. They are
-  discarded with the rest of their frame, even a frame that starts in those
-  cycles.
 - A stream sender whose packets reach a receiver that has no enabled receive
-  context for it never gets those credits back. Its endpoint then stays busy,
-  DRAINED cannot read 1 again until a network reset, and the flow registers
-  cannot be rewritten to repair the setting.
+  context for it, or that refuses them as outside the window, never gets
+  those credits back. Its endpoint then stays busy, DRAINED cannot read 1
+  again until a network reset, and the flow registers and SSTATUS cannot be
+  rewritten to repair the setting.
 - A stream endpoint injects its two packet buffers in the order they were
   filled, so a packet that waits for its flow's window credit also holds back
   a packet of another flow from the same endpoint.
 - The stream network side sustains one 128-byte frame per 6.25 cycles in its
-  unit testbench (``stream_net/bandwidth``), where the target is one per 6.4.
-  One VC alone carries at most four flits per five cycles in that link model,
+  unit testbench (``stream_net/bandwidth``), where the target is one per 6.4,
   so the margin is small.
+- The stream testbench cannot see reordering inside the network at the
+  ports, so ``top_stream_small/order_wraps`` provokes it but does not show
+  that it happened. The router's sinking of a head with a wrong destination
+  port cannot be reached from the stream ports, because the transmit check
+  drops such frames first, and is covered by ``router/unroutable``.

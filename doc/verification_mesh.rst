@@ -506,8 +506,43 @@ depends on how much traffic falls back to escape near saturation.
        cycles
 
 The small-configuration figures show how the tests behave, but the targets
-are defined on the default configuration. The tests of the default
-configuration and the full-length measurements have not been run, because
-the 8x8 mesh could not be built (Verilator was stopped at 11.9 GB). The
-zero-load target, the saturation throughput and the express bound are
-therefore not yet measured on the default configuration.
+are defined on the default configuration. Its tests were run with seed 1 and
+random initial state on the router RTL with the lookahead read in the
+crossbar stage and the balanced default tables.
+
+.. list-table:: Default configuration
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Result
+     - Measured
+   * - ``zero_load`` (``make test``)
+     - pass
+     - 4,648 routes, none above 3h+4, worst margin 0
+   * - ``around_west_region``, ``corner_fallback`` (``make test``)
+     - pass
+     -
+   * - ``adaptive_ring`` (``make measure``)
+     - pass
+     - 32 packets, the R1 ring completes
+   * - ``random_adaptive``, ``random_escape`` (``make measure``)
+     - pass
+     - 4,000 packets each
+   * - ``app_hotspot``, ``app_r2_single_flow`` (``make measure``)
+     - pass
+     - 3,000 and 400 packets
+   * - ``saturation_adaptive`` (``make measure``)
+     - fail
+     - 0.150 flit/node/cycle accepted with adaptive tables, target 0.28
+   * - ``saturation_escape`` (``make measure``)
+     - reported
+     - 0.118 flit/node/cycle accepted with escape-only tables
+   * - ``express_bound`` (``make measure``)
+     - fail
+     - 710,824 express packets in 200,000 cycles. One packet over 5 hops
+       took 32 cycles against the bound of 31, every other packet kept a
+       margin of at least 2 cycles
+
+``express_bound_seed2`` and the short variants in ``measure.txt`` have not
+been run.

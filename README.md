@@ -112,4 +112,41 @@ Features that work, each exercised by a test under `make test`:
   one router (`make formal`), and Murphi models of the ordering and
   reservation protocol (`make model`).
 
-@@RESULTS@@
+Measured results against the targets of the requirements:
+
+| Quantity | Target | Result | Measured by |
+| --- | --- | --- | --- |
+| Zero-load latency, default tables, all 4,648 routes | at most 3h+4 | no route above 3h+4, worst margin 0 | `make test` (`mesh_default/zero_load`) |
+| Zero-load latency, small configuration, 324 routes | at most 3h+4 | exactly 3h+4 on every route | `make test` (`mesh/small_zero_load`) |
+| Saturation, 5-flit packets, default configuration | 0.28 flit/node/cycle | 0.150 adaptive, 0.118 escape-only (missed) | `make measure` (`mesh_default/saturation_adaptive`, `saturation_escape`) |
+| Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.314 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
+| Express latency, default configuration, 200,000 cycles | at most 3h+16 | one packet of 710,824 at 3h+17 (missed), all others within 3h+14 | `make measure` (`mesh_default/express_bound`) |
+| Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
+| Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | @@STREAMBW@@ | `make test` (`top_stream/bandwidth`) |
+| One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
+| Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
+
+Block timing at the ASAP7 slow corner, setup only. The stream units have not
+been synthesized yet.
+
+| Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| `cld_router`, 64-bit payload, placed | 480 MHz | 118,684 | 15,015 | -120 ps (missed) | `make place SYNTH_DESIGN=cld_syn_router_narrow` |
+| `cld_router`, 64-bit payload, netlist | 480 MHz | 118,684 | 15,015 | +219 ps | `make synth SYNTH_DESIGN=cld_syn_router_narrow` |
+| `cld_router`, full size, netlist, before the crossbar-stage table read | 480 MHz | 266,682 | 34,970 | +155 ps | `make synth SYNTH_DESIGN=cld_router` |
+| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 158,750 | 27,992 | +741 ps network, +512 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
+| `cld_ni_axi_targ` | 480 MHz | 52,887 | 7,106 | +1,243 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
+| `cld_region_wrap`, center region | 480 MHz | 453,664 | 60,619 | +1,044 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
+| `cld_cfg` | 480 MHz | 5,765 | 818 | +1,422 ps | `make synth SYNTH_DESIGN=cld_cfg` |
+
+The router is placed at a 64-bit payload from the same RTL, because the
+full-size router does not place in reasonable time. Place and route of the
+whole block (`make pnr`) has not been run.
+
+`make formal` proves, bounded at 10 and 9 cycles from reset, that one router
+never sends a flit without a downstream credit, never lets a credit count pass
+four, never interleaves packets on an output VC, keeps body flits in order and
+sends escape and express heads on the escape port of their route. It takes
+about 3 minutes on two cores.
+
+@@CITIME@@
