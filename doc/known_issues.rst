@@ -50,18 +50,15 @@ Missed targets
 Targets not yet measured
 ------------------------
 
-- Interface bandwidth of the stream build on the default configuration is
-  measured by ``top_stream/bandwidth`` in ``make test``. The small
-  configuration gives 16.00 bytes per tile cycle, 100% of the tile port.
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
   routing and the gate-level test have not been run, and the stream units
   (``cld_ni_stream``, ``cld_region_wrap_stream``) have not been synthesized.
 - The clock crossings of ``cld_ni_axi_init`` are declared asynchronous, so no
   maximum-delay limit keeps the bits of a Gray-coded pointer within one
   period of each other. That skew must be checked after routing.
-- The 8x8 mesh tests outside CI (random traffic, the R1 ring,
-  application-specific tables, ``make measure``) have not been run on the
-  current design.
+- Of the 8x8 mesh measurements in ``make measure``, ``express_bound_seed2``,
+  ``saturation_short`` and ``express_short`` have not been run. The others
+  were run once on the current design (results in :doc:`verification_mesh`).
 
 Features not yet built
 ----------------------

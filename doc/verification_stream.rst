@@ -99,10 +99,11 @@ Checks in every run
 Running the tests
 -----------------
 
-``make test`` builds ``dv/top_stream_small`` and runs its list with random
-initial state and seed 1. The default build's list is ``measure.txt``, run by
-``make measure``, because the 8x8 build takes a long time. To run one test by
-hand, you build the folder and pass the test's plusargs.
+``make test`` builds ``dv/top_stream_small`` and ``dv/top_stream`` and runs
+their lists with random initial state and seed 1. Both take the router and
+``cld_ni_stream`` from testbench libraries built once per configuration, as
+the memory build's testbenches do. To run one test by hand, you build the
+folder from the RTL and pass the test's plusargs.
 
 .. code-block:: sh
 
@@ -249,7 +250,7 @@ in its 64 slots.
    * - ``backpressure``
      - Random traffic with 50% TVALID gaps and TREADY stalls on every port.
 
-.. list-table:: Default configuration (``dv/top_stream``, ``make measure``)
+.. list-table:: Default configuration (``dv/top_stream``)
    :header-rows: 1
 
    * - Test
@@ -318,8 +319,7 @@ design.
      - passes
      -
 
-The default build was not run. Its C++ compile was stopped after 40 minutes
-on one unit of the testbench on the shared machine, so the bandwidth target
-of 14.4 bytes per tile cycle between the tiles at (1,1) and (7,1) is not yet
-measured. The small build's figure above is for the same kind of flow
-around the region.
+The default build passes both tests with seed 1. ``smoke`` finishes in 8
+seconds of simulation, and ``bandwidth`` delivers 16.00 bytes per tile cycle
+(100% of the tile port) between the tiles at (1,1) and (7,1), with 1,380
+frames delivered and none discarded.

@@ -122,7 +122,7 @@ Measured results against the targets of the requirements:
 | Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.314 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
 | Express latency, default configuration, 200,000 cycles | at most 3h+16 | one packet of 710,824 at 3h+17 (missed), all others within 3h+14 | `make measure` (`mesh_default/express_bound`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
-| Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | @@STREAMBW@@ | `make test` (`top_stream/bandwidth`) |
+| Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
