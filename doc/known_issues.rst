@@ -51,8 +51,8 @@ Targets not yet measured
 ------------------------
 
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
-  routing and the gate-level test have not been run, and the stream units
-  (``cld_ni_stream``, ``cld_region_wrap_stream``) have not been synthesized.
+  routing and the gate-level test have not been run, and the stream region
+  wrapper (``cld_region_wrap_stream``) has not been synthesized.
 - The clock crossings of ``cld_ni_axi_init`` are declared asynchronous, so no
   maximum-delay limit keeps the bits of a Gray-coded pointer within one
   period of each other. That skew must be checked after routing.

@@ -4,7 +4,9 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= cld_router
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_FILES = $(addprefix $(CLD_ROOT)/,$(shell cat $(CLD_ROOT)/rtl/router.f; \
-  grep -v '^-f' $(CLD_ROOT)/rtl/cld_noc_mem.f) syn/cld_syn_wrappers.sv)
+  grep -v '^-f' $(CLD_ROOT)/rtl/cld_noc_mem.f; \
+  grep -v '^-f' $(CLD_ROOT)/rtl/cld_noc_stream.f | grep -v -F -x -f $(CLD_ROOT)/rtl/cld_noc_mem.f) \
+  syn/cld_syn_wrappers.sv)
 export SDC_FILE = $(CLD_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -46,7 +46,8 @@ foreach port [all_inputs] {
   set name [get_full_name $port]
   if {[string match clk_* $name]} {
     continue
-  } elseif {$has_tile && ([string match axi_req_i* $name] || $name == "rst_tile_ni")} {
+  } elseif {$has_tile && ([string match axi_req_i* $name] || [string match tx_i* $name] ||
+      [string match rx_ready_i* $name] || $name == "rst_tile_ni")} {
     lappend tile_inputs $port
   } else {
     lappend noc_inputs $port
@@ -55,7 +56,7 @@ foreach port [all_inputs] {
 set noc_outputs {}
 set tile_outputs {}
 foreach port [all_outputs] {
-  if {$has_tile && [string match axi_rsp_o* [get_full_name $port]]} {
+  if {$has_tile && [regexp {^(axi_rsp_o|tx_ready_o|rx_o)} [get_full_name $port]]} {
     lappend tile_outputs $port
   } else {
     lappend noc_outputs $port

@@ -126,8 +126,8 @@ Measured results against the targets of the requirements:
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
-Block timing at the ASAP7 slow corner, setup only. The stream units have not
-been synthesized yet.
+Block timing at the ASAP7 slow corner, setup only. `cld_region_wrap_stream`
+has not been synthesized.
 
 | Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
@@ -138,6 +138,7 @@ been synthesized yet.
 | `cld_ni_axi_targ` | 480 MHz | 52,887 | 7,106 | +1,243 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
 | `cld_region_wrap`, center region | 480 MHz | 453,664 | 60,619 | +1,044 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
 | `cld_cfg` | 480 MHz | 5,765 | 818 | +1,422 ps | `make synth SYNTH_DESIGN=cld_cfg` |
+| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 112,305 | 22,381 | +750 ps network, +1,045 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
 
 The router is placed at a 64-bit payload from the same RTL, because the
 full-size router does not place in reasonable time. Place and route of the
