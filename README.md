@@ -141,7 +141,10 @@ has not been synthesized.
 | `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 112,305 | 22,381 | +750 ps network, +1,045 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
 
 The router is placed at a 64-bit payload from the same RTL, because the
-full-size router does not place in reasonable time. Place and route of the
+full-size router does not place in reasonable time. The figures of
+`cld_ni_axi_init`, `cld_ni_axi_targ`, `cld_region_wrap`, `cld_cfg` and the
+full-size router were taken on the RTL before the code-review changes to
+resets and shared modules, and have not been repeated since. Place and route of the
 whole block (`make pnr`) has not been run.
 
 `make formal` proves, bounded at 10 and 9 cycles from reset, that one router
