@@ -43,9 +43,10 @@ Missed targets
   does not place in reasonable time, so the full-size slack will be worse.
   The next change would write every arriving flit into its buffer and let
   the grant move only the read pointer and the credit.
-- ``.ci/run`` takes longer than the 30 minutes aimed at on two cores (figure
-  in the README). Most of the time goes to the Verilator lint of the two 8x8
-  builds and to the mutant runs.
+- ``.ci/run`` takes 44 minutes on two cores (``taskset -c 0,1``), against
+  the 30 minutes aimed at. The test stage takes 25 minutes of it, mostly
+  compiling the top-level testbenches, and the Verilator lint of the two 8x8
+  builds takes 9 minutes.
 
 Targets not yet measured
 ------------------------

@@ -153,4 +153,7 @@ four, never interleaves packets on an output VC, keeps body flits in order and
 sends escape and express heads on the escape port of their route. It takes
 about 3 minutes on two cores.
 
-@@CITIME@@
+`.ci/run` on two cores (`taskset -c 0,1`) passed in 2,639 s (44 minutes)
+against the 30 minutes aimed at: lint 551 s, test 1,523 s (201 tests),
+elab 26 s, formal 278 s and mutants 261 s (34 killed, 2 waived). The 8x8
+`dv/top` testbench builds in about 3.5 minutes on four cores.
