@@ -117,11 +117,13 @@ Weaknesses
   of one node, report an unroutable destination in the same cycle, the stream
   top passes only one report to the configuration block. UNROUTE then misses
   the overflow flag that the second report would have set.
-- A stream sender whose packets reach a receiver that has no enabled receive
-  context for it, or that refuses them as outside the window, never gets
-  those credits back. Its endpoint then stays busy, DRAINED cannot read 1
-  again until a network reset, and the flow registers and SSTATUS cannot be
-  rewritten to repair the setting.
+- A stream receiver holds the router's ejection buffer of each refused
+  packet's head until it has formed that packet's credit packet, and sends
+  one credit packet per refused packet. A steady stream of refused packets
+  therefore slows the other packets to that endpoint.
+- The refusal of an abort packet is reached in ``stream_net/refuse_burst``
+  only, where a tile-side reset of the sender cuts a frame to the refusing
+  receiver in seed 1 but not in seed 2.
 - A stream endpoint injects its two packet buffers in the order they were
   filled, so a packet that waits for its flow's window credit also holds back
   a packet of another flow from the same endpoint.

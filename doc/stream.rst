@@ -209,8 +209,17 @@ head whose destination port at the destination node is neither the local
 port nor a region-facing port sinks the packet and reports a route error.
 
 A data packet whose source matches no enabled receive context, or whose
-sequence number is outside the context's window, is discarded, sets
-SSTATUS[1] and returns no credit.
+sequence number is outside that context's window, is refused. Abort packets
+are refused by the same rule. A refused packet is discarded and sets
+SSTATUS[1], and the receiving endpoint returns one window credit for it to the
+packet's source endpoint in a credit packet, as it does for a delivered
+packet. The sender adds the credit by the usual rule, so its window stays
+whole and DRAINED can read 1 once everything has drained. You can then clear
+SSTATUS and rewrite the flow registers to repair the setting. Each refused
+packet keeps one of the router's ejection buffers on its virtual channel until
+its credit packet has been formed. A receiver therefore holds at
+most 12 refused packets, four per request-class channel, and a packet that
+arrives on a channel whose four buffers are all held waits in the router.
 
 Draining
 --------
@@ -223,8 +232,8 @@ the network still arrive and are delivered, and credit packets still flow, as
 responses do in the memory build. Holding credits would leave every packet in
 flight when DRAIN rises unacknowledged, so the network would never drain. An
 endpoint is idle once it has seen DRAIN and has no data packet that its
-receiver has not acknowledged and no credit it owes, so DRAINED means that
-nothing is still to come.
+receiver has not acknowledged and no credit it owes, including a credit for a
+refused packet, so DRAINED means that nothing is still to come.
 
 Resets of one domain
 --------------------

@@ -20,8 +20,9 @@ back into sequence order. The rules it meets are those of :doc:`stream`.
        numbers, injection with per-VC link credits and the express token
        bucket (``cld_ni_net_bucket``)
    * - ``cld_ni_stream_rx``
-     - Ejection register, receive-context match, window check, slot fields,
-       flow picker, credits owed and credit packets
+     - Receive-context match, window check, ejection register and link
+       credits, slot fields, flow picker, credits owed, refused-source queue
+       and credit packets
    * - ``cld_ni_stream_rx_read``
      - Four ``cld_ram_1p`` banks of 64 by 256 bits, read engine and the
        three-word receive queue
@@ -61,7 +62,8 @@ Ports
      - Injection link into the router's local or access-point port
    * - ``ej_flit_i``, ``ej_credit_o``
      - in, out
-     - Ejection link. A credit goes back in the cycle after every flit.
+     - Ejection link. A credit goes back in the cycle after every flit except
+       the head of a refused packet (see below).
    * - ``dest_valid_i``
      - in
      - Request-class valid bit of every destination in the router's table
@@ -174,15 +176,27 @@ context whose destination equals the packet's source.
 Receive path
 ------------
 
-The ejection register takes every flit and returns its link credit in the
-next cycle, so the router never waits on the endpoint. A data head is matched
-against the eight receive contexts in parallel. It is accepted when an
-enabled context has its source and ``seq - expected``, taken modulo 256, is
-below the window size. The packet then lands in slot ``base + (seq &
-(size - 1))``. Because the window is a power of two and the sequence number is
-eight bits wide, two packets inside one window never share a slot. A packet
-from an unknown source or outside its window is dropped, SSTATUS[1] is set
-and no credit is returned for it.
+A data head is matched against the eight receive contexts in parallel as it
+arrives, before the ejection register. It is accepted when an enabled context
+has its source and ``seq - expected``, taken modulo 256, is below the window
+size. The packet then lands in slot ``base + (seq & (size - 1))``. Because the
+window is a power of two and the sequence number is eight bits wide, two
+packets inside one window never share a slot. The ejection register takes
+every flit and returns its link credit in the next cycle, so an accepted
+packet never makes the router wait on the endpoint.
+
+A packet from an unknown source or outside its window is refused. Its body
+flits are dropped, SSTATUS[1] is set, and its source endpoint and VC go into
+a 12-entry refused-source queue. The link credit of its head flit is held
+while the entry is queued. The router has four ejection buffers on each of the
+three request VCs, so at most 12 heads can be held and the queue never
+overflows. A refused packet that finds all four buffers of its VC held waits
+in the router. This cannot deadlock, because the queue drains through credit
+packets in the response class, which every endpoint sinks at once. When an
+entry leaves the queue, its link credit joins a per-VC count of credits
+waiting for the link. Waiting credits are returned one per cycle in age order
+ahead of the credit of an arriving flit, which then waits in turn, so a
+saturated ejection link cannot hold a credit back indefinitely.
 
 The header fields of each slot (keep masks, word count, frame end, abort) are
 kept in flops, and its data words go into four banks, one per word position,
@@ -202,7 +216,10 @@ been read, one credit is owed to its flow.
 Credits owed are counted per flow. Whenever the single credit-packet register
 is empty, the picker takes a flow that is owed credits and moves its whole
 count into one credit packet, so credits are batched whenever injection is
-busy.
+busy. The refused-source queue is a ninth requester of the same age arbiter.
+Each of its entries becomes a credit packet of one credit to the refused
+packet's source. Entries are not merged, because finding an earlier entry of
+the same source would need a search of the queue.
 
 Draining
 --------
@@ -214,7 +231,8 @@ other flow's packets, and their credits, behind it. Credit packets are never
 held. ``idle_o`` is registered and is high when DRAIN has been seen, every
 enabled transmit context has its full window of credits, no frame is in
 progress at injection, no flit is in the injection register, no credit is
-owed and no credit packet waits. Note that DRAINED therefore also waits for
+owed, the refused-source queue is empty, no link credit waits and no credit
+packet waits. Note that DRAINED therefore also waits for
 the endpoint side to supply the rest of a frame that has started.
 
 Endpoint reset
@@ -245,7 +263,8 @@ side is in reset), link credits never above four and never used up, window
 credits never above the window and never returned twice, no new frame
 started while draining, no packet buffer overwritten, no packet landing on a
 full slot, no slot read before its words arrived, no write into the slot being
-read and no overflow of the receive queue.
+read, no overflow of the receive queue or the refused-source queue, and never
+more ejection credits held or waiting on a VC than the router has buffers.
 
 Unit testbench
 --------------
@@ -259,8 +278,8 @@ VC and checks the ejection credits. Each endpoint has two transmit and two
 receive contexts. The testbench checks every frame against the frames sent
 on its flow, one frame at a time per receive port, the window of every flow
 from the packets and credits on the links, and at the end that DRAIN leaves
-every endpoint idle with an empty network. Outside the ``discard`` test, no
-receiver may drop a packet. You run it with ``BUILD_ROOT=build
+every endpoint idle with an empty network and every flow acknowledged.
+Outside the refusal tests, no receiver may drop a packet. You run it with ``BUILD_ROOT=build
 dv/run_suite.sh stream_net``.
 
 .. list-table:: Tests
@@ -296,8 +315,21 @@ dv/run_suite.sh stream_net``.
        offered in the first cycle after each, flows set up again, every later
        frame delivered
    * - ``discard``
-     - Packets from a source without an enabled receive context dropped,
-       SSTATUS[1] set and cleared, the sender left waiting for its credits
+     - Every packet of one flow refused because its source has no enabled
+       receive context, while the receiver takes another flow. Each refused
+       packet counted, the sender idle after DRAIN, SSTATUS[1] set and
+       cleared, then the context enabled and 40 frames delivered on the flow
+   * - ``refuse_window``
+     - As ``discard``, with an enabled context whose expected sequence number
+       keeps every packet outside its window, repaired by loading the
+       sender's next sequence number
+   * - ``refuse_burst``, ``refuse_burst_seed2``
+     - Two sources refused at one receiver, one by a missing context and one
+       outside its window on the express VC, while the receiver's credit
+       packets are held back until the refused-source queue is full (12
+       entries). Then a tile-side reset of one sender, whose abort packet is
+       refused in the first seed (in the second, the reset cuts no frame to that receiver), and all senders
+       idle after DRAIN
    * - ``bandwidth``
      - One flow of back-to-back 128-byte frames with 22 cycles of latency
        each way and no reordering
@@ -318,9 +350,9 @@ flits per five cycles), not by the interface.
 Limitations
 -----------
 
-- A sender whose packets reach a receiver without a matching enabled receive
-  context never gets its credits back, so DRAINED cannot read 1 again until a
-  network reset, and the flow registers cannot be rewritten to repair it.
+- Refused packets are acknowledged one credit packet each, and each holds an
+  ejection buffer of the router until its credit packet has been formed, so a
+  stream of refused packets slows other packets to the same endpoint.
 - Packet buffers are injected in order, so a packet that waits for its flow's
   window credit also holds back the next packet of another flow from the
   same endpoint.

@@ -137,6 +137,12 @@ module cld_stream_net_tb;
   int packets_in_network = 0;
   int data_packets = 0;
   int credit_packets = 0;
+  int flow_packets[Endpoints][Endpoints];
+  bit express_flow[Endpoints][Endpoints];
+  bit hold_inj_credits[Endpoints];
+  int refused_level_max = 0;
+  int refused_aborts = 0;
+  bit refusing = 0;
 
   function automatic int endpoint_index(cld_endpoint_t value);
     for (int e = 0; e < Endpoints; e++) begin
@@ -215,6 +221,7 @@ module cld_stream_net_tb;
       for (int f = 0; f < ((window == 64) ? 1 : 2); f++) begin
         int peer;
         peer = (e + 1 + f) % Endpoints;
+        express_flow[e][peer] = express_flows;
         cfg_write(e, OffsetStreamTxFlow + 8'(4 * f), {
                   8'b0, 1'b0, 7'(window), express_flows, 6'b0, 9'(endpoint[peer])});
         cfg_write(e, OffsetStreamRxWindow + 8'(8 * f), {9'b0, 7'(window), 10'b0, 6'(f * 32)});
@@ -224,18 +231,37 @@ module cld_stream_net_tb;
     end
   endtask
 
+  // Draw one frame of random length and TKEEP
+  function automatic frame_c new_frame(input int src, input int dst);
+    frame_c frame;
+    int length;
+    frame = new;
+    frame.src = src;
+    frame.dst = dst;
+    frame.tdest = endpoint[dst];
+    frame.bad = 0;
+    frame.lost = 0;
+    length = 1 + $urandom_range(max_words - 1);
+    if (chance(30) != 0) length = 4 * (1 + $urandom_range(2));
+    for (int w = 0; w < length; w++) begin
+      cld_stream_word_t word;
+      word.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      word.keep = (chance(80) != 0) ? '1 : $urandom;
+      word.last = (w == length - 1);
+      word.single = word.last && (chance(40) != 0);
+      word.error = 0;
+      word.peer = frame.tdest;
+      frame.words.push_back(word);
+    end
+    return frame;
+  endfunction
+
   // Draw the frames each endpoint sends
   task automatic make_frames(input int count, input int bad_percent);
     for (int e = 0; e < Endpoints; e++) begin
       for (int n = 0; n < count; n++) begin
         frame_c frame;
-        int length;
-        frame = new;
-        frame.src = e;
-        frame.dst = (e + 1 + ((window_size == 64) ? 0 : $urandom_range(1))) % Endpoints;
-        frame.tdest = endpoint[frame.dst];
-        frame.bad = 0;
-        frame.lost = 0;
+        frame = new_frame(e, (e + 1 + ((window_size == 64) ? 0 : $urandom_range(1))) % Endpoints);
         if (chance(bad_percent) != 0) begin
           frame.bad = 1;
           frame.dst = -1;
@@ -248,20 +274,7 @@ module cld_stream_net_tb;
             3: frame.tdest = '{node: 6'd12, port: PortLocal};  // table entry invalid
             default: frame.tdest = '{node: 6'd40, port: PortLocal};  // outside the mesh
           endcase
-        end
-        length = 1 + $urandom_range(max_words - 1);
-        if (chance(30) != 0) length = 4 * (1 + $urandom_range(2));
-        for (int w = 0; w < length; w++) begin
-          cld_stream_word_t word;
-          word.data = {
-            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-          };
-          word.keep = (chance(80) != 0) ? '1 : $urandom;
-          word.last = (w == length - 1);
-          word.single = word.last && (chance(40) != 0);
-          word.error = 0;
-          word.peer = frame.tdest;
-          frame.words.push_back(word);
+          foreach (frame.words[w]) frame.words[w].peer = frame.tdest;
         end
         send_queue[e].push_back(frame);
       end
@@ -423,7 +436,7 @@ module cld_stream_net_tb;
     end else begin
       for (int e = 0; e < Endpoints; e++) begin
         inj_credit[e] <= '0;
-        if (credit_due[e].size() > 0 && credit_due[e][0] <= cycles) begin
+        if (credit_due[e].size() > 0 && credit_due[e][0] <= cycles && !hold_inj_credits[e]) begin
           void'(credit_due[e].pop_front());
           inj_credit[e] <= '{valid: 1'b1, vc: credit_vc[e].pop_front()};
         end
@@ -456,11 +469,14 @@ module cld_stream_net_tb;
               // Only the rest of a frame already on its way may start while draining
               if (cfg_req.drain && drain_cycles >= 2 && !sending_frame[e]) data_heads_in_drain++;
               sending_frame[e] = !header.frame_last;
-              if (flit.vc != (express_flows ? VcReqExpress : VcReqAdaptive)) begin
+              if (packet.dst >= 0 &&
+                  flit.vc != (express_flow[e][packet.dst] ? VcReqExpress : VcReqAdaptive)) begin
                 $display("ERROR %s: data packet on VC %0d", test_name, flit.vc);
                 errors++;
               end
+              if (packet.dst == 1 && header.frame_abort) refused_aborts++;
               if (packet.dst >= 0) begin
+                flow_packets[e][packet.dst]++;
                 outstanding[e][packet.dst]++;
                 if (outstanding[e][packet.dst] > window_size) begin
                   $display("ERROR %s: flow %0d to %0d has %0d packets unacknowledged", test_name,
@@ -746,6 +762,113 @@ module cld_stream_net_tb;
     end
   endtask
 
+  // Track the refused-source queue of endpoint 1
+  always @(posedge clk) begin
+    if (rst_n && int'(gen_dut[1].dut.u_rx.u_refused_fifo.level_o) > refused_level_max) begin
+      refused_level_max = int'(gen_dut[1].dut.u_rx.u_refused_fifo.level_o);
+    end
+  end
+
+  // Make endpoint 1 refuse the packets of endpoint 0, and in the burst test of endpoint 2
+  // Expected sequence number 200 stays out of reach, because a run of 100 frames per endpoint
+  // sends at most 150 packets on one flow.
+  task automatic refuse_setup();
+    case (test_name)
+      "discard": begin
+        cfg_write(1, OffsetStreamRxFlow, {16'b0, 1'b0, 6'b0, 9'(endpoint[0])});
+      end
+      "refuse_window": begin
+        cfg_write(1, OffsetStreamRxFlow, {8'b0, 8'd200, 1'b1, 6'b0, 9'(endpoint[0])});
+      end
+      default: begin
+        cfg_write(1, OffsetStreamRxFlow, {16'b0, 1'b0, 6'b0, 9'(endpoint[0])});
+        cfg_write(1, OffsetStreamRxFlow + 8'h08, {8'b0, 8'd200, 1'b1, 6'b0, 9'(endpoint[2])});
+        cfg_write(2, OffsetStreamTxFlow + 8'h04, {
+                  8'b0, 1'b0, 7'(window_size), 1'b1, 6'b0, 9'(endpoint[1])});
+        cfg_write(2, OffsetStreamCtrl, 32'h1);
+        cfg_write(2, OffsetStreamBucketRate, 32'd255);
+        express_flow[2][1] = 1;
+        send_queue[1].delete();
+        hold_inj_credits[1] = 1;
+      end
+    endcase
+    for (int e = 0; e < Endpoints; e++) begin
+      foreach (send_queue[e][n]) begin
+        if (send_queue[e][n].dst == 1 && (e == 0 || test_name == "refuse_burst")) begin
+          send_queue[e][n].lost = 1;
+        end
+      end
+    end
+  endtask
+
+  // Hold the credit packets of endpoint 1 until its refused queue fills, then reset endpoint 0
+  task automatic refuse_burst();
+    longint start;
+    start = cycles;
+    while (refused_level_max < 3 * VcDepth && cycles - start < 5000) @(posedge clk);
+    $display("[%0d] %s: refused queue at %0d entries, credit packets released", cycles, test_name,
+             refused_level_max);
+    hold_inj_credits[1] = 0;
+    repeat (50 + $urandom_range(250)) @(posedge clk);
+    $display("[%0d] %s: endpoint 0 side reset", cycles, test_name);
+    side_reset[0] <= 1'b1;
+    allow_skip[0] = 1;
+    repeat (1 + $urandom_range(30)) @(posedge clk);
+    side_reset[0] <= 1'b0;
+    reset_end[0] = cycles + 1;
+  endtask
+
+  // Check the refusals, repair the setting and send again
+  task automatic refuse_check();
+    logic [31:0] status;
+    logic [31:0] flow;
+    int refused;
+    int discards_before;
+    int delivered_before;
+    refused = flow_packets[0][1] + ((test_name == "refuse_burst") ? flow_packets[2][1] : 0);
+    $display("[%0d] %s: %0d packets refused, %0d counted by the receiver, %0d aborts", cycles,
+             test_name, refused, packet_discards, refused_aborts);
+    if (packet_discards != refused || refused == 0) begin
+      $display("ERROR %s: %0d packets refused, %0d sent to the refusing receiver", test_name,
+               packet_discards, refused);
+      errors++;
+    end
+    if (test_name == "refuse_burst" && refused_level_max != 3 * VcDepth) begin
+      $display("ERROR %s: refused queue reached %0d entries, expected %0d", test_name,
+               refused_level_max, 3 * VcDepth);
+      errors++;
+    end
+    cfg_read(1, OffsetStreamStatus, status);
+    if (status !== 32'h2) begin
+      $display("ERROR %s: SSTATUS of endpoint 1 reads 0x%0h, expected 0x2", test_name, status);
+      errors++;
+    end
+    cfg_write(1, OffsetStreamStatus, 32'h2);
+    check_read(1, OffsetStreamStatus, 32'h0);
+    if (test_name == "refuse_burst") return;
+
+    // Repair the receive context and send good frames on the same flow
+    if (test_name == "discard") begin
+      cfg_write(1, OffsetStreamRxFlow, {16'b0, 1'b1, 6'b0, 9'(endpoint[0])});
+      cfg_write(0, OffsetStreamTxFlow, {8'b0, 1'b0, 7'(window_size), 7'b0, 9'(endpoint[1])});
+    end else begin
+      cfg_read(0, OffsetStreamTxFlow, flow);
+      cfg_write(1, OffsetStreamRxFlow, {8'b0, flow[31:24], 1'b1, 6'b0, 9'(endpoint[0])});
+    end
+    discards_before  = packet_discards;
+    delivered_before = frames_delivered;
+    for (int n = 0; n < 40; n++) send_queue[0].push_back(new_frame(0, 1));
+    $display("[%0d] %s: receive context repaired, 40 frames sent again", cycles, test_name);
+    cfg_req.drain <= 1'b0;
+    wait_delivered();
+    drain_and_check();
+    if (packet_discards != discards_before || frames_delivered != delivered_before + 40) begin
+      $display("ERROR %s: after the repair %0d of 40 frames delivered, %0d packets refused",
+               test_name, frames_delivered - delivered_before, packet_discards - discards_before);
+      errors++;
+    end
+  endtask
+
   // Main sequence
   initial begin
     int bad_percent;
@@ -758,6 +881,7 @@ module cld_stream_net_tb;
     bad_percent = 0;
     if (test_name == "express") express_flows = 1;
     if (test_name == "bad_tdest") bad_percent = 20;
+    refusing = test_name inside {"discard", "refuse_window", "refuse_burst"};
 
     tx_valid = '0;
     tx_word = '0;
@@ -779,7 +903,12 @@ module cld_stream_net_tb;
         assembly[e][v]   = null;
         delivering[e][v] = null;
       end
-      for (int d = 0; d < Endpoints; d++) outstanding[e][d] = 0;
+      hold_inj_credits[e] = 0;
+      for (int d = 0; d < Endpoints; d++) begin
+        outstanding[e][d]  = 0;
+        flow_packets[e][d] = 0;
+        express_flow[e][d] = 0;
+      end
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -816,21 +945,8 @@ module cld_stream_net_tb;
           send_queue[0].push_back(frame);
         end
       end
-      if (test_name == "discard") begin
-        // Endpoint 1 accepts nothing from endpoint 0, which sends it a few frames only
-        cfg_write(1, OffsetStreamRxFlow, {16'b0, 1'b0, 6'b0, 9'(endpoint[0])});
-        send_queue[0].delete();
-        for (int n = 0; n < 3; n++) begin
-          frame_c frame;
-          frame = new;
-          frame.src = 0;
-          frame.dst = 1;
-          frame.tdest = endpoint[1];
-          frame.lost = 1;
-          frame.words.push_back('{data: '0, keep: '1, last: 1'b1, single: 1'b0, error: 1'b0,
-                                peer: endpoint[1]});
-          send_queue[0].push_back(frame);
-        end
+      if (refusing) begin
+        refuse_setup();
       end
       $display("[%0d] %s: flows set up, window %0d, %0d frames per endpoint", cycles, test_name,
                window_size, frames_per_endpoint);
@@ -893,25 +1009,13 @@ module cld_stream_net_tb;
         default: ;
       endcase
 
-      if (test_name == "discard") begin
-        logic [31:0] status;
-        wait_delivered();
-        drain_and_check(0);
-        if (!idle[1] || !idle[2] || idle[0]) begin
-          $display("ERROR %s: idle %b, expected endpoint 0 alone waiting for credits", test_name,
-                   idle);
-          errors++;
-        end
-        cfg_read(1, OffsetStreamStatus, status);
-        if (status !== 32'h2) begin
-          $display("ERROR %s: SSTATUS of endpoint 1 reads 0x%0h, expected 0x2", test_name, status);
-          errors++;
-        end
-        cfg_write(1, OffsetStreamStatus, 32'h2);
-        check_read(1, OffsetStreamStatus, 32'h0);
-      end else begin
-        wait_delivered();
-        drain_and_check();
+      if (test_name == "refuse_burst") begin
+        refuse_burst();
+      end
+      wait_delivered();
+      drain_and_check();
+      if (refusing) begin
+        refuse_check();
       end
 
       if (test_name == "bad_tdest") begin
@@ -946,7 +1050,7 @@ module cld_stream_net_tb;
                    test_name, e, express_flits[e], cycles - express_start);
         end
       end
-      if (test_name != "discard" && packet_discards != 0) begin
+      if (!refusing && packet_discards != 0) begin
         $display("ERROR %s: receivers dropped %0d packets", test_name, packet_discards);
         errors++;
       end
@@ -974,7 +1078,7 @@ module cld_stream_net_tb;
           errors++;
         end
       end
-      if (test_name != "discard" && frames_delivered == 0) begin
+      if (frames_delivered == 0) begin
         $display("ERROR %s: nothing delivered", test_name);
         errors++;
       end

@@ -53,90 +53,212 @@ module cld_ni_stream_rx
   localparam int unsigned WordIndexWidth = $clog2(WordsPerBlock);
   localparam int unsigned DataWidth = WordBytes * 8;
   localparam int unsigned StreamHeaderWidth = $bits(cld_stream_header_t);
+  localparam int unsigned LinkCountWidth = $clog2(VcDepth + 1);
+  localparam int unsigned RefusedDepth = 3 * VcDepth;
 
   typedef logic [FlowIndexWidth-1:0] flow_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [WordIndexWidth-1:0] word_t;
   typedef logic [StreamWindowWidth-1:0] window_t;
   typedef logic [StreamSeqWidth-1:0] seq_t;
+  typedef logic [LinkCountWidth-1:0] link_count_t;
+
+  typedef struct packed {
+    cld_endpoint_t src;
+    cld_vc_t       vc;
+  } refused_t;
 
   // Ejection
-  credit_t                                                           credit_q;
+  credit_t credit_q;
   // Route sideband, the destination and the express mark are not needed here.
   // verilator lint_off UNUSEDSIGNAL
-  flit_t                                                             flit_q;
-  cld_stream_header_t                                                header;
+  flit_t flit_q;
+  cld_stream_header_t header;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                              response;
-  logic               [       1:0]                                   vc_index;
-  logic                                                              data_head;
-  logic                                                              data_body;
+  logic response;
+  logic [1:0] vc_index;
+  logic data_head;
+  logic data_body;
 
-  // Context match
-  logic                                                              match_hit;
-  flow_t                                                             match_flow;
-  seq_t                                                              distance;
-  logic                                                              in_window;
-  slot_t                                                             match_mask;
-  slot_t                                                             match_slot;
-  logic                                                              accept;
-  logic                                                              discard_q;
+  // Context match on arrival
+  // Only the type, source and sequence number are read before the flit is registered.
+  // verilator lint_off UNUSEDSIGNAL
+  cld_stream_header_t arrive_header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic arrive_data_head;
+  logic [Flows-1:0] flow_hit;
+  logic [Flows-1:0] flow_in_window;
+  logic match_hit;
+  flow_t match_flow;
+  logic match_in_window;
+  slot_t match_mask;
+  logic arrive_accept;
+  logic arrive_refuse;
+  logic accept_q;
+  logic refuse_q;
+  flow_t match_flow_q;
+  slot_t match_slot_q;
+  logic accept;
+  slot_t match_slot;
+
+  // Link credits
+  logic arrive_free;
+  link_count_t [NumVcs-1:0] link_wait_q;
+  logic [NumVcs-1:0] link_wait_any;
+  logic [NumVcs-1:0] link_grant;
+  cld_vc_t link_vc;
+  logic link_release;
+  cld_vc_t release_vc;
 
   // Per-VC packet state
-  logic               [ReqVcs-1:0]                                   vc_active_q;
-  logic               [ReqVcs-1:0]                                   vc_accept_q;
-  slot_t              [ReqVcs-1:0]                                   vc_slot_q;
-  word_t              [ReqVcs-1:0]                                   vc_word_q;
-  logic                                                              write_valid;
-  slot_t                                                             write_slot;
-  word_t                                                             write_word;
+  logic [ReqVcs-1:0] vc_active_q;
+  logic [ReqVcs-1:0] vc_accept_q;
+  slot_t [ReqVcs-1:0] vc_slot_q;
+  word_t [ReqVcs-1:0] vc_word_q;
+  logic write_valid;
+  slot_t write_slot;
+  word_t write_word;
 
   // Slots
-  logic               [ Slots-1:0]                                   slot_valid_q;
-  logic               [ Slots-1:0][WordsPerBlock-1:0][WordBytes-1:0] slot_keep_q;
-  word_t              [ Slots-1:0]                                   slot_word_last_q;
-  logic               [ Slots-1:0]                                   slot_last_single_q;
-  logic               [ Slots-1:0]                                   slot_frame_last_q;
-  logic               [ Slots-1:0]                                   slot_abort_q;
+  logic [Slots-1:0] slot_valid_q;
+  logic [Slots-1:0][WordsPerBlock-1:0][WordBytes-1:0] slot_keep_q;
+  word_t [Slots-1:0] slot_word_last_q;
+  logic [Slots-1:0] slot_last_single_q;
+  logic [Slots-1:0] slot_frame_last_q;
+  logic [Slots-1:0] slot_abort_q;
 
   // Flows
-  seq_t               [ Flows-1:0]                                   expected_q;
-  slot_t              [ Flows-1:0]                                   head_slot;
-  logic               [ Flows-1:0]                                   head_ready;
-  logic               [ Flows-1:0]                                   skip_q;
-  logic                                                              lock_valid_q;
-  flow_t                                                             lock_flow_q;
-  logic               [ Flows-1:0]                                   candidate;
-  logic               [ Flows-1:0]                                   grant;
-  flow_t                                                             load_flow;
-  slot_t                                                             load_slot;
-  logic                                                              load_drop;
-  logic                                                              load_allowed;
-  logic                                                              load;
-  logic                                                              finish;
-  flow_t                                                             finish_flow;
+  seq_t [Flows-1:0] expected_q;
+  slot_t [Flows-1:0] head_slot;
+  logic [Flows-1:0] head_ready;
+  logic [Flows-1:0] skip_q;
+  logic lock_valid_q;
+  flow_t lock_flow_q;
+  logic [Flows-1:0] candidate;
+  logic [Flows-1:0] grant;
+  flow_t load_flow;
+  slot_t load_slot;
+  logic load_drop;
+  logic load_allowed;
+  logic load;
+  logic finish;
+  flow_t finish_flow;
 
   // Credits owed
-  window_t            [ Flows-1:0]                                   owed_q;
-  logic               [ Flows-1:0]                                   owed_any;
-  logic               [ Flows-1:0]                                   owed_grant;
-  flow_t                                                             owed_flow;
-  logic                                                              stage;
-  logic                                                              staged_q;
-  cld_stream_header_t                                                credit_header_q;
+  window_t [Flows-1:0] owed_q;
+  logic [Flows-1:0] owed_any;
+  logic [Flows:0] pick_request;
+  logic [Flows:0] pick_grant;
+  logic pick_refused;
+  flow_t owed_flow;
+  logic refused_push_ready;
+  logic refused_valid;
+  refused_t refused_front;
+  logic [$clog2(RefusedDepth+1)-1:0] unused_refused_level;
+  logic stage;
+  logic staged_q;
+  cld_stream_header_t credit_header_q;
 
-  // Register the flit and return its credit
-  // The receive buffer takes a flit every cycle, so the credit goes back at once.
+  // Decode the arriving flit
+  assign arrive_header = cld_stream_header_t'(flit_i.payload[StreamHeaderWidth-1:0]);
+  assign arrive_data_head = flit_i.valid && flit_i.head && flit_i.vc < VcRspEscape &&
+      arrive_header.pkt_type == PktStreamData;
+
+  // Match the source and check the window
+  for (genvar f = 0; f < Flows; f++) begin : gen_match
+    seq_t distance;
+
+    assign flow_hit[f] = flow_enable_i[f] && flow_src_i[f] == arrive_header.src;
+    assign distance = arrive_header.seq - expected_q[f];
+    assign flow_in_window[f] = distance < StreamSeqWidth'(flow_size_i[f]);
+  end
+
+  always_comb begin
+    match_hit = 1'b0;
+    match_flow = '0;
+    match_in_window = 1'b0;
+    for (int f = Flows - 1; f >= 0; f--) begin
+      if (flow_hit[f]) begin
+        match_hit = 1'b1;
+        match_flow = flow_t'(f);
+        match_in_window = flow_in_window[f];
+      end
+    end
+  end
+
+  assign arrive_accept = arrive_data_head && match_hit && match_in_window;
+  assign arrive_refuse = arrive_data_head && !arrive_accept;
+  // The mask of a 64-slot window wraps to all ones.
+  assign match_mask = flow_size_i[match_flow][SlotWidth-1:0] - 1'b1;
+
+  // Register the flit and the match
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flit_q   <= '0;
-      credit_q <= '0;
+      flit_q <= '0;
+      accept_q <= 1'b0;
+      refuse_q <= 1'b0;
+      match_flow_q <= '0;
+      match_slot_q <= '0;
     end else begin
-      flit_q   <= flit_i;
+      flit_q <= flit_i;
+      accept_q <= arrive_accept;
+      refuse_q <= arrive_refuse;
+      match_flow_q <= match_flow;
+      match_slot_q <= flow_base_i[match_flow] + (arrive_header.seq[SlotWidth-1:0] & match_mask);
+    end
+  end
+
+  assign accept = accept_q;
+  assign match_slot = match_slot_q;
+
+  // Return link credits
+  // Hold a refused head's credit until its source leaves the refused queue, so the queue
+  // needs no more entries than the request VCs have buffers. A refused packet may then wait
+  // in the router, which cannot deadlock because the queue drains as credit packets in the
+  // response class, and every endpoint always sinks those. Waiting credits go first, in age
+  // order, so that a saturated ejection link cannot hold them back.
+  assign arrive_free = flit_i.valid && !arrive_refuse;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_link_wait
+    assign link_wait_any[v] = link_wait_q[v] != '0;
+  end
+
+  cld_arb_prio_age #(
+      .N(NumVcs),
+      .LEVELS(2)
+  ) u_link_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(link_wait_any),
+      .level_i('0),
+      .gnt_o(link_grant),
+      .update_i(link_wait_any != '0)
+  );
+
+  always_comb begin
+    link_vc = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      link_vc = link_vc | (link_grant[v] ? cld_vc_t'(v) : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       credit_q <= '0;
-      if (flit_i.valid) begin
+      link_wait_q <= '0;
+    end else begin
+      credit_q <= '0;
+      if (link_wait_any != '0) begin
+        credit_q.valid <= 1'b1;
+        credit_q.vc <= link_vc;
+      end else if (arrive_free) begin
         credit_q.valid <= 1'b1;
         credit_q.vc <= flit_i.vc;
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        link_wait_q[v] <= link_wait_q[v] - link_count_t'(link_grant[v])
+            + link_count_t'(arrive_free && (link_wait_any != '0) && flit_i.vc == cld_vc_t'(v))
+            + link_count_t'(link_release && release_vc == cld_vc_t'(v));
       end
     end
   end
@@ -156,35 +278,8 @@ module cld_ni_stream_rx
   assign return_src_o = header.src;
   assign return_count_o = header.credits;
 
-  // Match the source and check the window
-  always_comb begin
-    match_hit  = 1'b0;
-    match_flow = '0;
-    for (int f = Flows - 1; f >= 0; f--) begin
-      if (flow_enable_i[f] && flow_src_i[f] == header.src) begin
-        match_hit  = 1'b1;
-        match_flow = flow_t'(f);
-      end
-    end
-  end
-
-  assign distance = header.seq - expected_q[match_flow];
-  assign in_window = distance < StreamSeqWidth'(flow_size_i[match_flow]);
-  // The mask of a 64-slot window wraps to all ones.
-  assign match_mask = flow_size_i[match_flow][SlotWidth-1:0] - 1'b1;
-  assign match_slot = flow_base_i[match_flow] + (header.seq[SlotWidth-1:0] & match_mask);
-  assign accept = data_head && match_hit && in_window;
-
-  // Report a discarded packet
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      discard_q <= 1'b0;
-    end else begin
-      discard_q <= data_head && !accept;
-    end
-  end
-
-  assign packet_discard_o = discard_q;
+  // Report a refused packet
+  assign packet_discard_o = refuse_q;
 
   // Track packets per request VC
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,33 +433,57 @@ module cld_ni_stream_rx
       .ready_i           (ready_i)
   );
 
-  // Pick a flow that is owed credits
+  // Queue the sources of refused packets
+  cld_fifo #(
+      .T(refused_t),
+      .DEPTH(RefusedDepth)
+  ) u_refused_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .push_valid_i(refuse_q),
+      .push_ready_o(refused_push_ready),
+      .push_data_i('{src: header.src, vc: flit_q.vc}),
+      .pop_valid_o(refused_valid),
+      .pop_ready_i(stage && pick_refused),
+      .pop_data_o(refused_front),
+      .level_o(unused_refused_level)
+  );
+
+  assign link_release = stage && pick_refused;
+  assign release_vc   = refused_front.vc;
+
+  // Pick a flow that is owed credits or a refused source
   for (genvar f = 0; f < Flows; f++) begin : gen_owed
     assign owed_any[f] = owed_q[f] != '0;
   end
 
+  assign pick_request = {refused_valid, owed_any};
+
   cld_arb_prio_age #(
-      .N(Flows),
+      .N(Flows + 1),
       .LEVELS(2)
   ) u_owed_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(owed_any),
+      .req_i(pick_request),
       .level_i('0),
-      .gnt_o(owed_grant),
+      .gnt_o(pick_grant),
       .update_i(stage)
   );
 
   always_comb begin
     owed_flow = '0;
     for (int f = 0; f < Flows; f++) begin
-      owed_flow = owed_flow | (owed_grant[f] ? flow_t'(f) : '0);
+      owed_flow = owed_flow | (pick_grant[f] ? flow_t'(f) : '0);
     end
   end
 
-  assign stage = (!staged_q || credit_packet_taken_i) && (owed_any != '0);
+  assign pick_refused = pick_grant[Flows];
+  assign stage = (!staged_q || credit_packet_taken_i) && (pick_request != '0);
 
   // Count credits owed and batch them into one packet per flow
+  // A refused packet gets a credit packet of its own, sent to the source in its header.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
@@ -372,16 +491,16 @@ module cld_ni_stream_rx
       credit_header_q <= '0;
     end else begin
       for (int f = 0; f < Flows; f++) begin
-        owed_q[f] <= ((stage && owed_flow == flow_t'(f)) ? '0 : owed_q[f]) +
+        owed_q[f] <= ((stage && pick_grant[f]) ? '0 : owed_q[f]) +
             window_t'(finish && finish_flow == flow_t'(f));
       end
       if (stage) begin
         staged_q <= 1'b1;
         credit_header_q <= '0;
-        credit_header_q.credits <= owed_q[owed_flow];
+        credit_header_q.credits <= pick_refused ? window_t'(1) : owed_q[owed_flow];
         credit_header_q.pkt_type <= PktStreamCredit;
         credit_header_q.src <= '{port: port_i, node: node_id_i};
-        credit_header_q.dst <= flow_src_i[owed_flow];
+        credit_header_q.dst <= pick_refused ? refused_front.src : flow_src_i[owed_flow];
       end else if (credit_packet_taken_i) begin
         staged_q <= 1'b0;
       end
@@ -390,7 +509,7 @@ module cld_ni_stream_rx
 
   assign credit_packet_valid_o = staged_q;
   assign credit_packet_o = credit_header_q;
-  assign idle_o = !staged_q && (owed_any == '0);
+  assign idle_o = !staged_q && (pick_request == '0) && !refuse_q && (link_wait_q == '0);
 
 `ifndef SYNTHESIS
   // Assertions
@@ -398,7 +517,7 @@ module cld_ni_stream_rx
   else $error("cld_ni_stream_rx: packet landed on a full slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accept |-> 32'(flow_base_i[match_flow]) + 32'(flow_size_i[match_flow]) <= Slots)
+                   accept |-> 32'(flow_base_i[match_flow_q]) + 32'(flow_size_i[match_flow_q]) <= Slots)
   else $error("cld_ni_stream_rx: window past the last slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -431,6 +550,41 @@ module cld_ni_stream_rx
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q[f]) <= StreamMaxWindow)
     else $error("cld_ni_stream_rx: more credits owed than a window holds");
   end
+
+  logic [ReqVcs-1:0][LinkCountWidth-1:0] link_held_q;
+
+  // Count link credits held for refused heads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_held_q <= '0;
+    end else begin
+      for (int v = 0; v < ReqVcs; v++) begin
+        link_held_q[v] <= link_held_q[v] + link_count_t'(arrive_refuse && flit_i.vc == cld_vc_t'(v))
+            - link_count_t'(link_release && release_vc == cld_vc_t'(v));
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_link_checks
+    if (v < ReqVcs) begin : gen_request
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       32'(link_held_q[v]) + 32'(link_wait_q[v]) <= VcDepth)
+      else $error("cld_ni_stream_rx: more link credits held than the router has buffers");
+    end else begin : gen_response
+      assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(link_wait_q[v]) <= VcDepth)
+      else $error("cld_ni_stream_rx: more link credits waiting than the router has buffers");
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refuse_q |-> refused_push_ready)
+  else $error("cld_ni_stream_rx: refused queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_release |-> release_vc < VcRspEscape)
+  else $error("cld_ni_stream_rx: refused packet on a response VC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   credit_packet_valid_o |-> credit_packet_o.credits != '0)
+  else $error("cld_ni_stream_rx: credit packet without credits");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !side_reset_i)
   else $error("cld_ni_stream_rx: word offered to an endpoint side in reset");
