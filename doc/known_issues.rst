@@ -121,9 +121,6 @@ Weaknesses
   packet's head until it has formed that packet's credit packet, and sends
   one credit packet per refused packet. A steady stream of refused packets
   therefore slows the other packets to that endpoint.
-- The refusal of an abort packet is reached in ``stream_net/refuse_burst``
-  only, where a tile-side reset of the sender cuts a frame to the refusing
-  receiver in seed 1 but not in seed 2.
 - A stream endpoint injects its two packet buffers in the order they were
   filled, so a packet that waits for its flow's window credit also holds back
   a packet of another flow from the same endpoint.

@@ -327,9 +327,9 @@ dv/run_suite.sh stream_net``.
      - Two sources refused at one receiver, one by a missing context and one
        outside its window on the express VC, while the receiver's credit
        packets are held back until the refused-source queue is full (12
-       entries). Then a tile-side reset of one sender, whose abort packet is
-       refused in the first seed (in the second, the reset cuts no frame to that receiver), and all senders
-       idle after DRAIN
+       entries). Then a tile-side reset of one sender inside a frame to that
+       receiver, whose abort packet is refused too, and all senders idle
+       after DRAIN
    * - ``bandwidth``
      - One flow of back-to-back 128-byte frames with 22 cycles of latency
        each way and no reordering

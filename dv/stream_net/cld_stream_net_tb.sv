@@ -770,8 +770,8 @@ module cld_stream_net_tb;
   end
 
   // Make endpoint 1 refuse the packets of endpoint 0, and in the burst test of endpoint 2
-  // Expected sequence number 200 stays out of reach, because a run of 100 frames per endpoint
-  // sends at most 150 packets on one flow.
+  // Expected sequence number 200 stays out of reach in runs of up to 60 frames per endpoint,
+  // which send at most 180 packets on one flow.
   task automatic refuse_setup();
     case (test_name)
       "discard": begin
@@ -809,7 +809,14 @@ module cld_stream_net_tb;
     $display("[%0d] %s: refused queue at %0d entries, credit packets released", cycles, test_name,
              refused_level_max);
     hold_inj_credits[1] = 0;
-    repeat (50 + $urandom_range(250)) @(posedge clk);
+
+    // Reset endpoint 0 inside a frame to endpoint 1, so that its abort packet is refused too
+    repeat ($urandom_range(100)) @(posedge clk);
+    start = cycles;
+    while (!(current_tx[0] != null && current_tx[0].dst == 1 && tx_index[0] > 0) &&
+           cycles - start < 5000) begin
+      @(posedge clk);
+    end
     $display("[%0d] %s: endpoint 0 side reset", cycles, test_name);
     side_reset[0] <= 1'b1;
     allow_skip[0] = 1;
@@ -831,6 +838,10 @@ module cld_stream_net_tb;
     if (packet_discards != refused || refused == 0) begin
       $display("ERROR %s: %0d packets refused, %0d sent to the refusing receiver", test_name,
                packet_discards, refused);
+      errors++;
+    end
+    if (test_name == "refuse_burst" && refused_aborts == 0) begin
+      $display("ERROR %s: no abort packet reached the refusing receiver", test_name);
       errors++;
     end
     if (test_name == "refuse_burst" && refused_level_max != 3 * VcDepth) begin
