@@ -121,6 +121,11 @@ Weaknesses
   packet's head until it has formed that packet's credit packet, and sends
   one credit packet per refused packet. A steady stream of refused packets
   therefore slows the other packets to that endpoint.
+- A copy of the stream receiver whose idle condition leaves out the
+  refused-source queue passes ``stream_net`` tests ``discard``,
+  ``refuse_window``, ``refuse_burst`` and ``basic``. The sender of a refused
+  packet is not idle until its credit is back, so the sender holds DRAINED
+  low in every case that the testbenches reach.
 - A stream endpoint injects its two packet buffers in the order they were
   filled, so a packet that waits for its flow's window credit also holds back
   a packet of another flow from the same endpoint.

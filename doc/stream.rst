@@ -217,9 +217,9 @@ packet. The sender adds the credit by the usual rule, so its window stays
 whole and DRAINED can read 1 once everything has drained. You can then clear
 SSTATUS and rewrite the flow registers to repair the setting. Each refused
 packet keeps one of the router's ejection buffers on its virtual channel until
-its credit packet has been formed. A receiver therefore holds at
-most 12 refused packets, four per request-class channel, and a packet that
-arrives on a channel whose four buffers are all held waits in the router.
+its credit packet has been formed. A receiver therefore holds at most 12
+refused packets, four per request-class channel, and a packet that arrives on
+a channel whose four buffers are all held waits in the router.
 
 Draining
 --------

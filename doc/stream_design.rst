@@ -224,16 +224,16 @@ the same source would need a search of the queue.
 Draining
 --------
 
-The interface samples ``cfg_req_i.drain`` into a register. While it is set,
-no new frame is accepted or starts. A frame whose first packet has left is finished, because
-its receiver keeps its port for that frame and would otherwise hold every
-other flow's packets, and their credits, behind it. Credit packets are never
-held. ``idle_o`` is registered and is high when DRAIN has been seen, every
-enabled transmit context has its full window of credits, no frame is in
-progress at injection, no flit is in the injection register, no credit is
-owed, the refused-source queue is empty, no link credit waits and no credit
-packet waits. Note that DRAINED therefore also waits for
-the endpoint side to supply the rest of a frame that has started.
+The interface samples ``cfg_req_i.drain`` into a register. While it is set, no
+new frame is accepted or starts. A frame whose first packet has left is
+finished, because its receiver keeps its port for that frame and would
+otherwise hold every other flow's packets, and their credits, behind it.
+Credit packets are never held. ``idle_o`` is registered and is high when DRAIN
+has been seen, every enabled transmit context has its full window of credits,
+no frame is in progress at injection, no flit is in the injection register, no
+credit is owed, the refused-source queue is empty, no link credit waits and no
+credit packet waits. Note that DRAINED therefore also waits for the endpoint
+side to supply the rest of a frame that has started.
 
 Endpoint reset
 --------------
@@ -275,12 +275,12 @@ The model returns injection credits after one to three cycles, holds each
 packet for a random time, delivers packets to an endpoint in any order,
 interleaves flits of different VCs, moves some adaptive packets to the escape
 VC and checks the ejection credits. Each endpoint has two transmit and two
-receive contexts. The testbench checks every frame against the frames sent
-on its flow, one frame at a time per receive port, the window of every flow
-from the packets and credits on the links, and at the end that DRAIN leaves
-every endpoint idle with an empty network and every flow acknowledged.
-Outside the refusal tests, no receiver may drop a packet. You run it with ``BUILD_ROOT=build
-dv/run_suite.sh stream_net``.
+receive contexts. The testbench checks every frame against the frames sent on
+its flow, one frame at a time per receive port, the window of every flow from
+the packets and credits on the links, and at the end that DRAIN leaves every
+endpoint idle with an empty network and every flow acknowledged. Outside the
+refusal tests, no receiver may drop a packet. You run it with
+``BUILD_ROOT=build dv/run_suite.sh stream_net``.
 
 .. list-table:: Tests
    :header-rows: 1
