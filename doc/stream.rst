@@ -123,9 +123,10 @@ may reorder packets, and the receiving endpoint puts them back in sequence
 order before they leave its receive port.
 
 A sender may have at most the flow's window of packets unacknowledged. The
-receiver returns a credit for each packet it has passed to its receive port,
-in credit packets on the response class. A window size must be a power of two
-from 1 to 64, and a write of any other nonzero value is refused with PSLVERR.
+receiver returns a credit for each packet it has passed to its receive port
+or refused (see Destination check), in credit packets on the response class.
+A window size must be a power of two from 1 to 64, and a write of any other
+nonzero value is refused with PSLVERR.
 The sequence number is wider than the largest window index, and a packet lands
 in receive slot base plus the low bits of its sequence number, so two packets
 in one window never share a slot across the sequence wrap and no divide is
@@ -282,5 +283,9 @@ Test plan
 - A TDEST with a valid node and a port that leads to another router, and a
   TDEST that no table reaches (finding S6).
 - A table rewrite drained while stream traffic is in flight.
+- Packets refused for a missing receive context, for a sequence number
+  outside the window and as an abort packet, each returning its credit, a
+  burst that fills a receiver's 12 held refusals, and the senders idle after
+  DRAIN.
 - One flow of back-to-back 128-byte frames between two tiles six hops apart
   sustains at least 90% of the 9.6 GB/s tile port with the default window.
