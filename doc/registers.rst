@@ -371,10 +371,11 @@ its own response.
 
 A unit that decodes the access answers in the cycle after ``valid``, with
 ``ack`` set, ``err`` set if it refuses the access, and ``rdata`` (0 on
-writes). In every other cycle, and for accesses it does not decode, a unit
-drives all zeros. At most one unit answers an access. ``cld_cfg`` ORs the
-responses through two register levels and turns a missing ``ack`` or a set
-``err`` into PSLVERR.
+writes). The interface units take this answer register from
+``cld_cfgbus_answer``. In every other cycle, and for accesses it does not
+decode, a unit drives all zeros. At most one unit answers an access.
+``cld_cfg`` ORs the responses through two register levels and turns a missing
+``ack`` or a set ``err`` into PSLVERR.
 
 A TABLE write is taken by the owning router (``node`` equal to its own id)
 and, in the same cycle, by each neighbour that keeps a copy of that router's

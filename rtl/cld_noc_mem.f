@@ -6,6 +6,7 @@ rtl/common/cld_async_fifo.sv
 rtl/common/cld_ram_1p.sv
 rtl/common/cld_clock_gate.sv
 rtl/common/cld_arb_prio_age.sv
+rtl/common/cld_cfgbus_answer.sv
 -f rtl/router.f
 rtl/ni/cld_ni_net_pkg.sv
 rtl/ni/cld_ni_net_regs.sv

@@ -4,6 +4,7 @@ rtl/common/cld_pkg.sv
 rtl/common/cld_ram_1p.sv
 rtl/common/cld_fifo.sv
 rtl/common/cld_arb_prio_age.sv
+rtl/common/cld_cfgbus_answer.sv
 rtl/ni/cld_ni_net_bucket.sv
 rtl/ni/cld_ni_stream_regs.sv
 rtl/ni/cld_ni_stream_tx.sv

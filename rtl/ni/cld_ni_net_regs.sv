@@ -9,7 +9,10 @@ module cld_ni_net_regs
     localparam int unsigned LatencyWidth = 16
 ) (
     input logic      clk_i,
+    // Assertions sample the reset in disable iff, which is not a second reset use.
+    // verilator lint_off SYNCASYNCNET
     input logic      rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input cld_node_t node_id_i,
 
     // Configuration bus
@@ -64,31 +67,30 @@ module cld_ni_net_regs
   localparam logic [MaxRegions-1:0][ApWidth:0] ApCounts = ap_counts();
   localparam ap_table_t ApTableReset = ap_table_reset();
 
-  logic                                   mine;
-  logic                                   write;
-  logic            [  CfgOffsetWidth-1:0] offset;
+  logic                             mine;
+  logic                             write;
+  logic      [  CfgOffsetWidth-1:0] offset;
   // Every register is narrower than the bus.
   // verilator lint_off UNUSEDSIGNAL
-  logic            [        RegWidth-1:0] wdata;
+  logic      [        RegWidth-1:0] wdata;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                   ap_access;
-  logic            [RegionIndexWidth-1:0] ap_region;
-  logic            [ EntryIndexWidth-1:0] ap_entry;
-  logic                                   ap_refused;
-  logic                                   hit;
-  logic                                   refused;
-  logic            [        RegWidth-1:0] rdata;
+  logic                             ap_access;
+  logic      [RegionIndexWidth-1:0] ap_region;
+  logic      [ EntryIndexWidth-1:0] ap_entry;
+  logic                             ap_refused;
+  logic                             hit;
+  logic                             refused;
+  logic      [        RegWidth-1:0] rdata;
 
-  logic                                   express_enable_q;
-  logic            [                 3:0] qos_threshold_q;
-  logic            [                 7:0] bucket_rate_q;
-  logic            [                 3:0] bucket_depth_q;
-  logic            [    LatencyWidth-1:0] lat_rd_max_q;
-  logic            [    LatencyWidth-1:0] lat_wr_max_q;
-  logic            [    LatencyWidth-1:0] lat_threshold_q;
-  logic            [                 1:0] lat_status_q;
-  ap_table_t                              ap_table_q;
-  cld_cfgbus_rsp_t                        rsp_q;
+  logic                             express_enable_q;
+  logic      [                 3:0] qos_threshold_q;
+  logic      [                 7:0] bucket_rate_q;
+  logic      [                 3:0] bucket_depth_q;
+  logic      [    LatencyWidth-1:0] lat_rd_max_q;
+  logic      [    LatencyWidth-1:0] lat_wr_max_q;
+  logic      [    LatencyWidth-1:0] lat_threshold_q;
+  logic      [                 1:0] lat_status_q;
+  ap_table_t                        ap_table_q;
 
   // Decode the access
   assign mine = cfg_req_i.valid && cfg_req_i.node == node_id_i;
@@ -119,26 +121,18 @@ module cld_ni_net_regs
         rdata = {28'b0, ap_table_q[ap_region][ap_entry]};
       end
     endcase
-    if (write) begin
-      rdata = '0;
-    end
   end
 
-  // Answer one cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= '0;
-      if (mine && hit) begin
-        rsp_q.ack   <= 1'b1;
-        rsp_q.err   <= refused;
-        rsp_q.rdata <= rdata;
-      end
-    end
-  end
-
-  assign cfg_rsp_o = rsp_q;
+  // Answer the access
+  cld_cfgbus_answer u_answer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(mine && hit),
+      .write_i (write),
+      .refuse_i(refused),
+      .rdata_i (rdata),
+      .rsp_o   (cfg_rsp_o)
+  );
 
   // Write settings
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,12 +211,6 @@ module cld_ni_net_regs
       end
     end
   end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rsp_o.err |-> cfg_rsp_o.ack)
-  else $error("cld_ni_net_regs: error without acknowledge");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rsp_o.ack |-> $past(mine))
-  else $error("cld_ni_net_regs: answer without a request");
 `endif
 
 endmodule

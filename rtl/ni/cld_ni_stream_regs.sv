@@ -7,7 +7,10 @@ module cld_ni_stream_regs
     localparam int unsigned SlotWidth = $clog2(StreamSlots)
 ) (
     input logic      clk_i,
+    // Assertions sample the reset in disable iff, which is not a second reset use.
+    // verilator lint_off SYNCASYNCNET
     input logic      rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input cld_node_t node_id_i,
     input cld_port_t port_i,
 
@@ -56,38 +59,37 @@ module cld_ni_stream_regs
     return (size != '0) && ((size & (size - 1'b1)) == '0) && (size <= SlotCount);
   endfunction
 
-  logic                                                   mine;
-  logic                                                   write;
-  logic            [                  7:0]                offset;
+  logic                                                 mine;
+  logic                                                 write;
+  logic          [                  7:0]                offset;
   // Every register leaves some bus bits unused.
   // verilator lint_off UNUSEDSIGNAL
-  logic            [         RegWidth-1:0]                wdata;
+  logic          [         RegWidth-1:0]                wdata;
   // verilator lint_on UNUSEDSIGNAL
-  logic            [   FlowIndexWidth-1:0]                tx_index;
-  logic            [   FlowIndexWidth-1:0]                rx_index;
-  logic                                                   tx_access;
-  logic                                                   rx_flow_access;
-  logic                                                   rx_window_access;
-  window_t                                                new_tx_window;
-  window_t                                                new_rx_size;
-  logic            [        SlotWidth-1:0]                new_rx_base;
-  logic            [StreamWindowWidth-1:0]                window_end;
-  logic                                                   hit;
-  logic                                                   refused;
-  logic            [         RegWidth-1:0]                rdata;
+  logic          [   FlowIndexWidth-1:0]                tx_index;
+  logic          [   FlowIndexWidth-1:0]                rx_index;
+  logic                                                 tx_access;
+  logic                                                 rx_flow_access;
+  logic                                                 rx_window_access;
+  window_t                                              new_tx_window;
+  window_t                                              new_rx_size;
+  logic          [        SlotWidth-1:0]                new_rx_base;
+  logic          [StreamWindowWidth-1:0]                window_end;
+  logic                                                 hit;
+  logic                                                 refused;
+  logic          [         RegWidth-1:0]                rdata;
 
-  logic                                                   express_enable_q;
-  logic            [                  7:0]                bucket_rate_q;
-  logic            [                  3:0]                bucket_depth_q;
-  logic            [                  1:0]                status_q;
-  cld_endpoint_t   [            Flows-1:0]                tx_dst_q;
-  logic            [            Flows-1:0]                tx_express_q;
-  window_t         [            Flows-1:0]                tx_window_q;
-  cld_endpoint_t   [            Flows-1:0]                rx_src_q;
-  logic            [            Flows-1:0]                rx_enable_q;
-  logic            [            Flows-1:0][SlotWidth-1:0] rx_base_q;
-  window_t         [            Flows-1:0]                rx_size_q;
-  cld_cfgbus_rsp_t                                        rsp_q;
+  logic                                                 express_enable_q;
+  logic          [                  7:0]                bucket_rate_q;
+  logic          [                  3:0]                bucket_depth_q;
+  logic          [                  1:0]                status_q;
+  cld_endpoint_t [            Flows-1:0]                tx_dst_q;
+  logic          [            Flows-1:0]                tx_express_q;
+  window_t       [            Flows-1:0]                tx_window_q;
+  cld_endpoint_t [            Flows-1:0]                rx_src_q;
+  logic          [            Flows-1:0]                rx_enable_q;
+  logic          [            Flows-1:0][SlotWidth-1:0] rx_base_q;
+  window_t       [            Flows-1:0]                rx_size_q;
 
   // Decode the access
   assign mine = cfg_req_i.valid && (cfg_req_i.node == node_id_i) &&
@@ -137,26 +139,18 @@ module cld_ni_stream_regs
         default: hit = 1'b0;
       endcase
     end
-    if (write) begin
-      rdata = '0;
-    end
   end
 
-  // Answer one cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= '0;
-      if (mine && hit) begin
-        rsp_q.ack   <= 1'b1;
-        rsp_q.err   <= refused;
-        rsp_q.rdata <= rdata;
-      end
-    end
-  end
-
-  assign cfg_rsp_o = rsp_q;
+  // Answer the access
+  cld_cfgbus_answer u_answer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(mine && hit),
+      .write_i (write),
+      .refuse_i(refused),
+      .rdata_i (rdata),
+      .rsp_o   (cfg_rsp_o)
+  );
 
   // Load flow state with the write
   // The flow contexts take the new window and sequence number from the bus at the same edge as
@@ -251,12 +245,6 @@ module cld_ni_stream_regs
                      32'(rx_base_q[f]) + 32'(rx_size_q[f]) <= StreamSlots)
     else $error("cld_ni_stream_regs: receive window past the last slot");
   end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rsp_o.err |-> cfg_rsp_o.ack)
-  else $error("cld_ni_stream_regs: error without acknowledge");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rsp_o.ack |-> $past(mine))
-  else $error("cld_ni_stream_regs: answer without a request");
 `endif
 
 endmodule
