@@ -58,7 +58,8 @@ to 3 belong to region 0 and ports 4 and 5 to region 1.
      - APB4 bundles, 24-bit address, 32-bit data
    * - ``flit_t``, ``credit_t``
      - ``cld_flit_t``, ``cld_credit_t``
-     - Link formats
+     - Link formats. The payload of ``flit_t`` must be ``CFG.flit_width``
+       bits wide, or elaboration stops with an error.
 
 .. list-table:: Ports
    :header-rows: 1

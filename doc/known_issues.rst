@@ -111,12 +111,6 @@ Weaknesses
 - RREADY and BREADY of the region AXI multiplexer follow the RID and BID
   inputs, so they are unknown whenever a region drives unknown IDs, even with
   RVALID and BVALID low.
-- ``cld_cfg_t.flit_width`` is read by no unit. The flit width is set by the
-  ``flit_t`` type parameter.
-- When a tile endpoint and an access point of one node, or two access points
-  of one node, report an unroutable destination in the same cycle, the stream
-  top passes only one report to the configuration block. UNROUTE then misses
-  the overflow flag that the second report would have set.
 - A stream sender whose packets reach a receiver that has no enabled receive
   context for it, or that refuses them as outside the window, never gets
   those credits back. Its endpoint then stays busy, DRAINED cannot read 1

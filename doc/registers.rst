@@ -329,6 +329,12 @@ in one cycle. Each log handles the reports of one cycle as follows:
   sets overflow when other nodes reported in the same cycle.
 * If the log is already valid, it keeps its contents and sets overflow.
 
+In the stream build, the tile endpoint and the access points of one node can
+report in the same cycle. The node's report is then the tile endpoint's, or
+else that of its lowest-numbered access point, and the other reports count as
+reports of other nodes, so an empty log takes the node's report and sets
+overflow.
+
 A report reaches its log at the end of the second cycle after its pulse. Any
 write to ROUTE_ERR or UNROUTE clears that log at the end of the write's PREADY
 cycle. A report that reaches the log in that same cycle is logged after the

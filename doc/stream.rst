@@ -35,7 +35,8 @@ Top level
      - APB4 bundles
    * - ``flit_t``, ``credit_t``
      - ``cld_flit_t``, ``cld_credit_t``
-     - Link formats
+     - Link formats. The payload of ``flit_t`` must be ``CFG.flit_width``
+       bits wide, or elaboration stops with an error.
 
 .. list-table:: Ports
    :header-rows: 1

@@ -156,11 +156,13 @@ term, unroutable-destination report and interrupt.
 Top level
 ---------
 
-``cld_noc_stream`` has the same mesh, configuration block and network reset
-synchronizer as ``cld_noc_mem``, with ``cld_ni_stream`` on every live node
+``cld_noc_stream`` has the same network reset synchronizer as
+``cld_noc_mem`` and the same core, ``cld_noc_core``, which holds the mesh
+and the configuration block. It places ``cld_ni_stream`` on every live node
 and ``cld_region_wrap_stream`` on every region. A node can host a tile
-endpoint and one or more access points, and their outputs are combined per
-node before they reach ``cld_cfg``.
+endpoint and one or more access points, and the core combines their outputs
+per node before they reach ``cld_cfg``. The memory build uses the same
+combining, with the targets' idle terms and no other access-point outputs.
 
 .. list-table:: Per-node combining
    :header-rows: 1
@@ -175,13 +177,12 @@ node before they reach ``cld_cfg``.
      - AND of the router, the tile endpoint and the node's access points
    * - Unroutable-destination report
      - The tile endpoint's report if it has one in that cycle, otherwise that
-       of the node's lowest-numbered reporting access point
+       of the node's lowest-numbered reporting access point. When more than
+       one endpoint of the node reports in the cycle, the report is marked,
+       and ``cld_cfg`` counts it as several reports, so UNROUTE sets its
+       overflow flag.
    * - Interrupt
      - OR of the tile endpoint and the node's access points
-
-Note that when two endpoints of one node report an unroutable destination in
-the same cycle, only one report reaches ``cld_cfg``. UNROUTE then misses the
-overflow flag that the second report would have set.
 
 Verification
 ------------

@@ -54,6 +54,7 @@ module cld_cfg_harness
   logic [Nodes-1:0] node_idle;
   cld_route_err_t [Nodes-1:0] route_err;
   cld_unroute_t [Nodes-1:0] unroute;
+  logic [Nodes-1:0] unroute_multiple;
   logic [Nodes-1:0] node_irq;
   logic irq;
 
@@ -71,6 +72,7 @@ module cld_cfg_harness
       .node_idle_i(node_idle),
       .route_err_i(route_err),
       .unroute_i(unroute),
+      .unroute_multiple_i(unroute_multiple),
       .node_irq_i(node_irq),
       .irq_o(irq)
   );
@@ -266,6 +268,7 @@ module cld_cfg_harness
   bit irq_hist[History];
   cld_route_err_t [Nodes-1:0] route_hist[History];
   cld_unroute_t [Nodes-1:0] unroute_hist[History];
+  logic [Nodes-1:0] multiple_hist[History];
   int route_events;
   int unroute_events;
 
@@ -356,6 +359,7 @@ module cld_cfg_harness
       if (valid) begin
         count++;
         if (first < 0) first = n;
+        if (!route && multiple_hist[slot(c)][n]) count++;
       end
     end
     if (count == 0) return;
@@ -417,6 +421,7 @@ module cld_cfg_harness
         irq_hist[slot(c)] = 1'b0;
         route_hist[slot(c)] = '0;
         unroute_hist[slot(c)] = '0;
+        multiple_hist[slot(c)] = '0;
       end else begin
         bit irq_next;
 
@@ -426,6 +431,7 @@ module cld_cfg_harness
         irq_hist[slot(c)] = |node_irq;
         route_hist[slot(c)] = route_err;
         unroute_hist[slot(c)] = unroute;
+        multiple_hist[slot(c)] = unroute_multiple;
 
         // Check the level outputs
         if (cfg_req.drain !== m_drain)
@@ -633,6 +639,7 @@ module cld_cfg_harness
     node_idle = '1;
     route_err = '0;
     unroute = '0;
+    unroute_multiple = '0;
     node_irq = '0;
     apb_req.psel = 1'b1;
     apb_req.paddr = 24'(RegId);
@@ -1225,7 +1232,8 @@ module cld_cfg_harness
     if (event_noise) begin
       for (int n = 0; n < Nodes; n++) begin
         route_err[n] = '0;
-        unroute[n]   = '0;
+        unroute[n] = '0;
+        unroute_multiple[n] = 1'b0;
         if (rng.chance(1)) begin
           route_err[n].valid = 1'b1;
           route_err[n].node = 6'(n);
@@ -1235,8 +1243,9 @@ module cld_cfg_harness
         end
         if (rng.chance(1)) begin
           unroute[n].valid = 1'b1;
-          unroute[n].node  = 6'(n);
-          unroute[n].dst   = 9'(rng.next());
+          unroute[n].node = 6'(n);
+          unroute[n].dst = 9'(rng.next());
+          unroute_multiple[n] = rng.chance(25);
         end
         if (rng.chance(1)) node_irq[n] = !node_irq[n];
         if (rng.chance(1)) node_idle[n] = !node_idle[n];
@@ -1284,14 +1293,16 @@ module cld_cfg_harness
     route_err = '0;
   endtask
 
-  task automatic pulse_unroute(int nodes[$], int cycles = 1);
+  task automatic pulse_unroute(int nodes[$], int cycles = 1, bit multiple = 1'b0);
     foreach (nodes[i]) begin
       unroute[nodes[i]].valid = 1'b1;
-      unroute[nodes[i]].node  = 6'(nodes[i]);
-      unroute[nodes[i]].dst   = 9'(rng.next());
+      unroute[nodes[i]].node = 6'(nodes[i]);
+      unroute[nodes[i]].dst = 9'(rng.next());
+      unroute_multiple[nodes[i]] = multiple;
     end
     idle_cycles(cycles);
     unroute = '0;
+    unroute_multiple = '0;
   endtask
 
   // Error logs, overflow, clearing and the interrupt
@@ -1336,6 +1347,14 @@ module cld_cfg_harness
     if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'd0) report("ROUTE_ERR after simultaneous events");
     reg_read(12'(RegUnroute), rdata);
     if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'd1) report("UNROUTE after simultaneous events");
+
+    $display("%s: two reports of one node in one cycle set overflow", NAME);
+    reg_write(12'(RegUnroute), 32'h0);
+    pulse_unroute('{last}, 1, 1'b1);
+    idle_cycles(4);
+    reg_read(12'(RegUnroute), rdata);
+    if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'(last))
+      report("UNROUTE after two reports of one node");
 
     $display("%s: events in consecutive cycles", NAME);
     reg_write(12'(RegRouteErr), 32'h0);
@@ -1409,8 +1428,9 @@ module cld_cfg_harness
     event_noise = 1'b0;
     idle_cycles(1);
     route_err = '0;
-    unroute   = '0;
-    node_irq  = '0;
+    unroute = '0;
+    unroute_multiple = '0;
+    node_irq = '0;
     node_idle = '1;
   endtask
 
@@ -1463,6 +1483,7 @@ module cld_cfg_harness
       node_idle = '1;
       route_err = '0;
       unroute = '0;
+      unroute_multiple = '0;
       node_irq = '0;
       idle_cycles(4);
       $asserton;

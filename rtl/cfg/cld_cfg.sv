@@ -25,6 +25,7 @@ module cld_cfg
     input logic [Nodes-1:0] node_idle_i,
     input cld_route_err_t [Nodes-1:0] route_err_i,
     input cld_unroute_t [Nodes-1:0] unroute_i,
+    input logic [Nodes-1:0] unroute_multiple_i,
     input logic [Nodes-1:0] node_irq_i,
 
     output logic irq_o
@@ -355,7 +356,7 @@ module cld_cfg
           };
       assign log_events[LogUnroute][node] = '{
               valid: unroute_i[node].valid,
-              multiple: 1'b0,
+              multiple: unroute_multiple_i[node],
               payload: LogPayloadWidth'({unroute_i[node].dst, unroute_i[node].node})
           };
     end else begin : g_empty
@@ -462,9 +463,11 @@ module cld_cfg
 
   // Assertions
   logic [Nodes-1:0] node_ack;
+  logic [Nodes-1:0] unroute_valid;
 
   for (genvar node = 0; node < Nodes; node++) begin : g_ack
     assign node_ack[node] = cfg_rsp_i[node].ack;
+    assign unroute_valid[node] = unroute_i[node].valid;
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
@@ -516,5 +519,8 @@ module cld_cfg
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({apb_rsp_o.pready, irq_o}))
   else $error("unknown PREADY or interrupt");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (unroute_multiple_i & ~unroute_valid) == '0)
+  else $error("second unroutable report without a first");
 
 endmodule

@@ -21,12 +21,12 @@ module cld_noc_mem
     input logic [NumTiles-1:0] rst_tile_n,
 
     // Tile AXI4 slaves, in tile order (live nodes by id)
-    input tile_req_t [NumTiles-1:0] tile_req_i,
+    input  tile_req_t [NumTiles-1:0] tile_req_i,
     output tile_rsp_t [NumTiles-1:0] tile_rsp_o,
 
     // Region AXI4 masters, region 0 ports first
     output region_req_t [NumAxiPorts-1:0] region_req_o,
-    input region_rsp_t [NumAxiPorts-1:0] region_rsp_i,
+    input  region_rsp_t [NumAxiPorts-1:0] region_rsp_i,
 
     // Configuration
     input apb_req_t apb_req_i,
@@ -46,50 +46,59 @@ module cld_noc_mem
       .rst_no(rst_noc_sync_n)
   );
 
-  // Mesh; local-port entries of nodes under a region are tied off and unread
+  // Mesh and configuration
+  // Local-port entries of nodes under a region are tied off and unread. Targets report no
+  // unroutable destinations and answer no configuration accesses.
   /* verilator lint_off UNUSEDSIGNAL */
   flit_t [Nodes-1:0] local_in_flit;
   credit_t [Nodes-1:0] local_in_credit;
   flit_t [Nodes-1:0] local_out_flit;
   credit_t [Nodes-1:0] local_out_credit;
+  logic [Nodes-1:0][MaxNodes-1:0] dest_valid;
+  logic [NumAps-1:0][MaxNodes-1:0] ap_dest_valid;
   flit_t [NumAps-1:0] ap_in_flit;
   credit_t [NumAps-1:0] ap_in_credit;
   flit_t [NumAps-1:0] ap_out_flit;
   credit_t [NumAps-1:0] ap_out_credit;
   cld_cfgbus_req_t cfg_req;
-  cld_cfgbus_rsp_t [Nodes-1:0] router_cfg_rsp;
   cld_cfgbus_rsp_t [Nodes-1:0] ni_cfg_rsp;
-  cld_cfgbus_rsp_t [Nodes-1:0] node_cfg_rsp;
-  logic [Nodes-1:0][MaxNodes-1:0] dest_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Nodes-1:0] router_idle;
   logic [Nodes-1:0] ni_idle;
-  logic [NumAps-1:0] targ_idle;
-  logic [Nodes-1:0] node_idle;
-  cld_route_err_t [Nodes-1:0] route_err;
   cld_unroute_t [Nodes-1:0] unroute;
   logic [Nodes-1:0] ni_irq;
+  logic [NumAps-1:0] targ_idle;
 
-  cld_mesh #(
+  cld_noc_core #(
       .CFG(CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
       .flit_t(flit_t),
       .credit_t(credit_t)
-  ) u_mesh (
+  ) u_core (
       .clk_i(clk_noc),
       .rst_ni(rst_noc_sync_n),
       .local_in_flit_i(local_in_flit),
       .local_in_credit_o(local_in_credit),
       .local_out_flit_o(local_out_flit),
       .local_out_credit_i(local_out_credit),
+      .dest_valid_o(dest_valid),
+      .ni_cfg_rsp_i(ni_cfg_rsp),
+      .ni_idle_i(ni_idle),
+      .ni_unroute_i(unroute),
+      .ni_irq_i(ni_irq),
       .ap_in_flit_i(ap_in_flit),
       .ap_in_credit_o(ap_in_credit),
       .ap_out_flit_o(ap_out_flit),
       .ap_out_credit_i(ap_out_credit),
-      .cfg_req_i(cfg_req),
-      .cfg_rsp_o(router_cfg_rsp),
-      .dest_valid_o(dest_valid),
-      .idle_o(router_idle),
-      .route_err_o(route_err)
+      .ap_dest_valid_o(ap_dest_valid),
+      .ap_cfg_rsp_i('0),
+      .ap_idle_i(targ_idle),
+      .ap_unroute_i('0),
+      .ap_irq_i('0),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .cfg_req_o(cfg_req),
+      .irq_o(irq_o)
   );
 
   // Initiator interfaces, one per tile
@@ -130,13 +139,6 @@ module cld_noc_mem
       assign unroute[node] = '0;
       assign ni_irq[node] = 1'b0;
     end
-
-    // Combine node responses and idle terms
-    localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
-
-    assign node_cfg_rsp[node] = router_cfg_rsp[node] | ni_cfg_rsp[node];
-    assign node_idle[node] = router_idle[node] & ni_idle[node]
-        & (&(targ_idle | ~ApMask[NumAps-1:0]));
   end
 
   // Region wrappers
@@ -165,24 +167,5 @@ module cld_noc_mem
         .idle_o(targ_idle[ApBase+:ApCount])
     );
   end
-
-  // Configuration block
-  cld_cfg #(
-      .CFG(CFG),
-      .apb_req_t(apb_req_t),
-      .apb_rsp_t(apb_rsp_t)
-  ) u_cfg (
-      .clk_i(clk_noc),
-      .rst_ni(rst_noc_sync_n),
-      .apb_req_i(apb_req_i),
-      .apb_rsp_o(apb_rsp_o),
-      .cfg_req_o(cfg_req),
-      .cfg_rsp_i(node_cfg_rsp),
-      .node_idle_i(node_idle),
-      .route_err_i(route_err),
-      .unroute_i(unroute),
-      .node_irq_i(ni_irq),
-      .irq_o(irq_o)
-  );
 
 endmodule

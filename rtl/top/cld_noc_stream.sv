@@ -52,7 +52,8 @@ module cld_noc_stream
       .rst_no(rst_noc_sync_n)
   );
 
-  // Mesh; local-port entries of nodes under a region are tied off and unread
+  // Mesh and configuration
+  // Local-port entries of nodes under a region are tied off and unread
   /* verilator lint_off UNUSEDSIGNAL */
   flit_t [Nodes-1:0] local_in_flit;
   credit_t [Nodes-1:0] local_in_credit;
@@ -63,19 +64,12 @@ module cld_noc_stream
   flit_t [NumAps-1:0] ap_out_flit;
   credit_t [NumAps-1:0] ap_out_credit;
   cld_cfgbus_req_t cfg_req;
-  cld_cfgbus_rsp_t [Nodes-1:0] router_cfg_rsp;
   cld_cfgbus_rsp_t [Nodes-1:0] ni_cfg_rsp;
-  cld_cfgbus_rsp_t [Nodes-1:0] node_cfg_rsp;
   logic [Nodes-1:0][MaxNodes-1:0] dest_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Nodes-1:0] router_idle;
   logic [Nodes-1:0] ni_idle;
-  logic [Nodes-1:0] node_idle;
-  cld_route_err_t [Nodes-1:0] route_err;
   cld_unroute_t [Nodes-1:0] ni_unroute;
-  cld_unroute_t [Nodes-1:0] node_unroute;
   logic [Nodes-1:0] ni_irq;
-  logic [Nodes-1:0] node_irq;
 
   logic [NumAps-1:0][MaxNodes-1:0] ap_dest_valid;
   cld_cfgbus_rsp_t [NumAps-1:0] ap_cfg_rsp;
@@ -83,26 +77,37 @@ module cld_noc_stream
   cld_unroute_t [NumAps-1:0] ap_unroute;
   logic [NumAps-1:0] ap_irq;
 
-  cld_mesh #(
+  cld_noc_core #(
       .CFG(CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
       .flit_t(flit_t),
       .credit_t(credit_t)
-  ) u_mesh (
+  ) u_core (
       .clk_i(clk_noc),
       .rst_ni(rst_noc_sync_n),
       .local_in_flit_i(local_in_flit),
       .local_in_credit_o(local_in_credit),
       .local_out_flit_o(local_out_flit),
       .local_out_credit_i(local_out_credit),
+      .dest_valid_o(dest_valid),
+      .ni_cfg_rsp_i(ni_cfg_rsp),
+      .ni_idle_i(ni_idle),
+      .ni_unroute_i(ni_unroute),
+      .ni_irq_i(ni_irq),
       .ap_in_flit_i(ap_in_flit),
       .ap_in_credit_o(ap_in_credit),
       .ap_out_flit_o(ap_out_flit),
       .ap_out_credit_i(ap_out_credit),
-      .cfg_req_i(cfg_req),
-      .cfg_rsp_o(router_cfg_rsp),
-      .dest_valid_o(dest_valid),
-      .idle_o(router_idle),
-      .route_err_o(route_err)
+      .ap_dest_valid_o(ap_dest_valid),
+      .ap_cfg_rsp_i(ap_cfg_rsp),
+      .ap_idle_i(ap_idle),
+      .ap_unroute_i(ap_unroute),
+      .ap_irq_i(ap_irq),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .cfg_req_o(cfg_req),
+      .irq_o(irq_o)
   );
 
   // Tile endpoints, one per live node
@@ -145,44 +150,12 @@ module cld_noc_stream
       assign ni_unroute[node] = '0;
       assign ni_irq[node] = 1'b0;
     end
-
-    // Combine the node's endpoints
-    // At most one endpoint answers a node access, so the responses are ORed. Unroutable
-    // reports are taken tile first, then access points in index order. A second report in the
-    // same cycle is dropped, which costs only the overflow flag of the log.
-    localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
-
-    cld_cfgbus_rsp_t ap_rsp;
-    cld_unroute_t    ap_report;
-
-    always_comb begin
-      ap_rsp = '0;
-      ap_report = '0;
-      for (int ap = NumAps - 1; ap >= 0; ap--) begin
-        if (ApMask[ap]) begin
-          ap_rsp = ap_rsp | ap_cfg_rsp[ap];
-          if (ap_unroute[ap].valid) begin
-            ap_report = ap_unroute[ap];
-          end
-        end
-      end
-    end
-
-    assign node_cfg_rsp[node] = router_cfg_rsp[node] | ni_cfg_rsp[node] | ap_rsp;
-    assign node_idle[node] = router_idle[node] & ni_idle[node] & (&(ap_idle | ~ApMask[NumAps-1:0]));
-    assign node_unroute[node] = ni_unroute[node].valid ? ni_unroute[node] : ap_report;
-    assign node_irq[node] = ni_irq[node] | (|(ap_irq & ApMask[NumAps-1:0]));
   end
 
   // Region wrappers
   for (genvar region = 0; region < CFG.num_regions; region++) begin : g_region
     localparam int unsigned ApBase = ap_base(CFG, region);
     localparam int unsigned ApCount = num_aps(CFG, region);
-
-    // Pass each access point its router's valid bits
-    for (genvar ap = 0; ap < ApCount; ap++) begin : g_ap
-      assign ap_dest_valid[ApBase+ap] = dest_valid[ap_node(CFG, region, ap)];
-    end
 
     cld_region_wrap_stream #(
         .CFG(CFG),
@@ -210,43 +183,5 @@ module cld_noc_stream
         .irq_o(ap_irq[ApBase+:ApCount])
     );
   end
-
-  // Configuration block
-  cld_cfg #(
-      .CFG(CFG),
-      .apb_req_t(apb_req_t),
-      .apb_rsp_t(apb_rsp_t)
-  ) u_cfg (
-      .clk_i(clk_noc),
-      .rst_ni(rst_noc_sync_n),
-      .apb_req_i(apb_req_i),
-      .apb_rsp_o(apb_rsp_o),
-      .cfg_req_o(cfg_req),
-      .cfg_rsp_i(node_cfg_rsp),
-      .node_idle_i(node_idle),
-      .route_err_i(route_err),
-      .unroute_i(node_unroute),
-      .node_irq_i(node_irq),
-      .irq_o(irq_o)
-  );
-
-`ifndef SYNTHESIS
-  // Assertions
-  for (genvar node = 0; node < Nodes; node++) begin : g_node_checks
-    localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
-
-    int unsigned answers;
-
-    always_comb begin
-      answers = int'(router_cfg_rsp[node].ack) + int'(ni_cfg_rsp[node].ack);
-      for (int ap = 0; ap < NumAps; ap++) begin
-        if (ApMask[ap]) answers += int'(ap_cfg_rsp[ap].ack);
-      end
-    end
-
-    assert property (@(posedge clk_noc) disable iff (!rst_noc_sync_n) answers <= 1)
-    else $error("cld_noc_stream: two units of one node answered an access");
-  end
-`endif
 
 endmodule
