@@ -45,7 +45,8 @@ point a 256-bit stream pair, for layer-to-layer activation forwarding.
 
 The stream build (`cld_noc_stream`) replaces the initiator interfaces with
 `cld_ni_stream` and the region wrappers with `cld_region_wrap_stream`, and
-keeps `cld_mesh` and `cld_cfg`. Its ports and rules are in `doc/stream.rst`.
+keeps `cld_noc_core`, which holds `cld_mesh`, `cld_cfg` and the per-node
+combining of their status. Its ports and rules are in `doc/stream.rst`.
 
 ## Running
 
