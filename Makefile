@@ -14,7 +14,7 @@ ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 TESTBENCHES ?= $(filter $(LARGE_BENCHES),$(ALL_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
-.PHONY: all lint test elab measure mutants formal model synth place clean
+.PHONY: all lint test elab coverage measure mutants formal model synth place clean
 
 all: lint test elab
 
@@ -33,6 +33,20 @@ lint-%:
 test:
 	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) USE_LIBRARIES=$(USE_LIBRARIES) \
 	  dv/run_suite.sh $(TESTBENCHES)
+
+# Merge the coverage data of make test, print the line and branch figures and
+# check the test plan's cover points. Covered testbenches without data are run first.
+COVERAGE_REPORT = python3 dv/coverage/report.py
+coverage:
+	@missing=$$($(COVERAGE_REPORT) --missing $(BUILD)) || { echo "$$missing"; exit 1; }; \
+	status=0; \
+	if [ -n "$$missing" ]; then \
+	  echo "[coverage] running $$missing for their coverage data"; \
+	  BUILD_ROOT=$(BUILD) JOBS=$(JOBS) PARALLEL_BUILDS=$(PARALLEL_BUILDS) USE_LIBRARIES=$(USE_LIBRARIES) \
+	    dv/run_suite.sh $$missing || status=1; \
+	fi; \
+	$(COVERAGE_REPORT) $(BUILD) || status=1; \
+	exit $$status
 
 # Run the long measurements outside CI, reusing the testbenches that make test built
 measure:

@@ -10,6 +10,12 @@ run_id="$$.$(date +%s%N)"
 jobs=${JOBS:-2}
 test_timeout=${TEST_TIMEOUT:-900}
 list_name=${TEST_LIST:-tests.txt}
+coverage=${COVERAGE:-1}
+list_stem=${list_name%.txt}
+# Keep the results and coverage data of each list apart, so that make measure
+# leaves those of make test in place
+tally_suffix=.tally
+[ "$list_stem" = tests ] || tally_suffix=".$list_stem.tally"
 passed=0
 failed=0
 xfailed=0
@@ -19,6 +25,11 @@ failures=()
 # Compile the generated C++ at -O1 rather than the default -Os, which takes
 # about 1.7 times as long on the router and interface code
 make_flags="OPT_FAST=${OPT_FAST:--O1}"
+
+# Tell whether a bench collects line and branch coverage
+covered() {
+  [ "$coverage" = 1 ] && grep -qx "$1" <(sed -e 's/#.*//' -e 's/[[:space:]]//g' dv/coverage/benches.txt)
+}
 
 # Give regenerated files whose text did not change their old timestamps, so
 # that make recompiles only what a source edit touched. Verilator rewrites
@@ -56,13 +67,20 @@ expand_list() {
 # Several benches can ask for the same library at once, so the build holds a
 # lock on its folder and leaves a stamp naming the run.
 build_library() {
-  local module=$1 config=$2 rtl_list=$3
-  local dir="$library_root/${module}_$config" define=()
+  local module=$1 config=$2 rtl_list=$3 with_coverage=$4
+  local dir="$library_root/${module}_$config" define=() coverage_flags=()
   [ "$config" = default ] || define=("+define+CLD_LIB_${config^^}")
+  [ "$with_coverage" = 0 ] || coverage_flags=(--coverage-line --coverage-user)
   mkdir -p "$dir"
   (
     flock 9
-    [ "$(cat "$dir/stamp" 2>/dev/null)" = "$run_id" ] && exit 0
+    stamp=$(cat "$dir/stamp" 2>/dev/null)
+    [ "$stamp" = "$run_id $with_coverage" ] && exit 0
+    # Refuse a second build of one library in a run, because a bench may be linking the first
+    if [ "${stamp% *}" = "$run_id" ]; then
+      echo "[library] $module ($config) is wanted both with and without coverage"
+      exit 1
+    fi
     start=$SECONDS
     rm -f "$dir/stamp"
     echo "[library] $module ($config)"
@@ -75,6 +93,7 @@ build_library() {
 
     if ! verilator --cc --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
         -Wno-style --lib-create "${module}_prot" --top-module "${module}_lib" "${define[@]}" \
+        "${coverage_flags[@]}" \
         -f "$rtl_list" "dv/lib/${module}_lib.sv" -Mdir "$dir" >"$dir/build.log" 2>&1; then
       tail -n 30 "$dir/build.log"
       exit 1
@@ -86,7 +105,7 @@ build_library() {
       tail -n 30 "$dir/build.log"
       exit 1
     fi
-    echo "$run_id" >"$dir/stamp"
+    echo "$run_id $with_coverage" >"$dir/stamp"
     echo "[library] $module ($config) built in $((SECONDS - start)) s"
   ) 9>"$dir/lock"
 }
@@ -94,7 +113,7 @@ build_library() {
 # Write the bench's file list. Each module named in the bench's libraries.txt
 # is taken from a prebuilt library, behind a shell that checks its parameters.
 bench_list() {
-  local tb=$1 dir=$2 module config bench_config=""
+  local tb=$1 dir=$2 with_coverage=$3 module config bench_config=""
   if [ "$use_libraries" = 0 ] || [ ! -f "dv/$tb/libraries.txt" ]; then
     echo "-f dv/$tb/tb.f" >"$dir/tb.f"
     return 0
@@ -119,7 +138,7 @@ bench_list() {
       [ "$config" = default ] || echo "+define+CLD_LIB_${config^^}" >>"$dir/tb.f"
     fi
 
-    build_library "$module" "$config" "$dir/rtl.f" || return 1
+    build_library "$module" "$config" "$dir/rtl.f" "$with_coverage" || return 1
     grep -v -E "^rtl/.*/$module\.sv$" "$dir/tb.f" >"$dir/tb.f.new"
     mv "$dir/tb.f.new" "$dir/tb.f"
     printf '%s\n' "dv/lib/$module.sv" "$library_root/${module}_$config/${module}_prot.sv" \
@@ -131,11 +150,15 @@ bench_list() {
 build_tb() {
   local tb=$1
   local dir="$build_root/$tb"
-  local start=$SECONDS
+  local start=$SECONDS with_coverage=0 coverage_flags=()
   mkdir -p "$dir"
   rm -f "$dir/Vtb"
-  echo "[build] $tb"
-  bench_list "$tb" "$dir" || return 1
+  if covered "$tb"; then
+    with_coverage=1
+    coverage_flags=(--coverage-line --coverage-user)
+  fi
+  echo "[build] $tb$([ "$with_coverage" = 0 ] || echo ' with coverage')"
+  bench_list "$tb" "$dir" "$with_coverage" || return 1
   local verilate_start=$SECONDS
 
   # Set the previous output aside for keep_unchanged
@@ -147,7 +170,7 @@ build_tb() {
   # Keep $fatal at elaboration an error, because -Wno-fatal would otherwise
   # let a library shell with the wrong parameters build
   if ! verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
-      -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL --prefix Vtb -f "$dir/tb.f" \
+      -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL "${coverage_flags[@]}" --prefix Vtb -f "$dir/tb.f" \
       -Mdir "$dir" -o Vtb >"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1
@@ -168,9 +191,12 @@ run_test() {
   local tb=$1 expect=$2 name=$3
   shift 3
   local log="$build_root/$tb/$name.log"
-  local status=fail rc=0 start=$SECONDS
+  local status=fail rc=0 start=$SECONDS coverage_file=()
+  if covered "$tb"; then
+    coverage_file=("+verilator+coverage+file+$build_root/$tb/coverage/$list_stem/$name.dat")
+  fi
   timeout "$test_timeout" "$build_root/$tb/Vtb" +verilator+rand+reset+2 +verilator+seed+1 \
-    "$@" >"$log" 2>&1 || rc=$?
+    "${coverage_file[@]}" "$@" >"$log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ] && tail -n 5 "$log" | grep -qw "PASS" && ! grep -q "%Error" "$log"; then
     status=pass
   elif [ "$rc" -eq 124 ]; then
@@ -178,18 +204,20 @@ run_test() {
   fi
   local took="$((SECONDS - start)) s"
   case "$expect:$status" in
-    pass:pass) echo "passed" >>"$tally"; echo "[pass] $tb/$name ($took)" ;;
+    pass:pass) echo "passed $tb/$name" >>"$tally"; echo "[pass] $tb/$name ($took)" ;;
     pass:fail) echo "failed $tb/$name" >>"$tally"; echo "[FAIL] $tb/$name ($took, log $log)"; tail -n 5 "$log" ;;
-    xfail:fail) echo "xfailed" >>"$tally"; echo "[known issue, fails] $tb/$name ($took)" ;;
-    xfail:pass) echo "xpassed" >>"$tally"; echo "[known issue, now passes] $tb/$name ($took)" ;;
+    xfail:fail) echo "xfailed $tb/$name" >>"$tally"; echo "[known issue, fails] $tb/$name ($took)" ;;
+    xfail:pass) echo "xpassed $tb/$name" >>"$tally"; echo "[known issue, now passes] $tb/$name ($took)" ;;
   esac
 }
 
 # Build one testbench and run its list
 run_bench() {
   local tb=$1 list="dv/$1/$list_name" first rest name args expect count
-  tally="$build_root/$tb.tally"
+  tally="$build_root/$tb$tally_suffix"
   : >"$tally"
+  rm -rf "$build_root/$tb/coverage/$list_stem"
+  mkdir -p "$build_root/$tb/coverage/$list_stem"
   if ! build_tb "$tb"; then
     count=$(grep -cvE '^\s*(#|$)' "$list")
     echo "[FAIL] $tb: build failed, $count tests not run"
@@ -214,7 +242,7 @@ parallel_benches=${PARALLEL_BUILDS:-4}
 for tb in "$@"; do
   if [ ! -f "dv/$tb/$list_name" ]; then
     echo "[FAIL] $tb: no dv/$tb/$list_name"
-    echo "failed $tb" >"$build_root/$tb.tally"
+    echo "failed $tb" >"$build_root/$tb$tally_suffix"
     continue
   fi
   while [ "$(jobs -rp | wc -l)" -ge "$parallel_benches" ]; do wait -n; done
@@ -224,7 +252,7 @@ wait
 
 # Sum the tallies
 for tb in "$@"; do
-  tally="$build_root/$tb.tally"
+  tally="$build_root/$tb$tally_suffix"
   [ -f "$tally" ] || continue
   passed=$((passed + $(grep -c '^passed' "$tally")))
   xfailed=$((xfailed + $(grep -c '^xfailed' "$tally")))
