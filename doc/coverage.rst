@@ -4,45 +4,57 @@ Coverage
 Line and branch coverage is collected by Verilator in the same builds and
 runs as ``make test``. Every testbench named in ``dv/coverage/benches.txt`` is
 built with ``--coverage-line`` and ``--coverage-user``, and each test writes
-its own data file to ``build/<bench>/coverage/tests/<test>.dat``. The small
-configuration's router, initiator and stream interface libraries are built
-with the same options when a covered testbench takes them, so the mesh and
-the small top-level testbenches count the RTL inside those libraries.
+its own data file to ``build/<bench>/coverage/tests/<test>.dat``. When a
+covered testbench takes the router, initiator or stream interface from a
+library, the library is built with the same options, so the mesh and the small
+top-level testbenches count the RTL inside it.
 
-``make coverage`` merges the data with ``verilator_coverage``, removes the
-lines listed in ``dv/coverage/exclusions.txt``, and prints the line and branch
+``make coverage`` merges the data with ``verilator_coverage``, drops the lines
+listed in ``dv/coverage/exclusions.txt``, and prints the line and branch
 figures of every RTL file, of every RTL folder and of the whole RTL. It then
-checks the test plan's cover points against the results of the last test
-run. A covered testbench that has no result or no data for a test of its list
-is built and run first, so ``make coverage`` also works on a clean build
-folder. The merged data is written to ``build/coverage/coverage.dat`` and
-``build/coverage/coverage.info`` (lcov format). You can annotate the sources
-from it with ``verilator_coverage --annotate``.
+checks the test plan's cover points against the results of the last test run.
+A covered testbench that has no result or no data for a test of its list is
+built and run first, so ``make coverage`` also works on a clean build folder.
+The merged data is written to ``build/coverage/coverage.dat`` and, in lcov
+format, to ``build/coverage/coverage.info``. You can annotate the sources from
+the merged data.
 
-Set ``COVERAGE=0`` to build without coverage, for example when you time a
-testbench. The run then writes no data and ``make coverage`` runs the
-testbenches again.
+.. code-block:: sh
+
+   make test
+   make coverage
+   verilator_coverage --annotate build/annotated --annotate-min 1 build/coverage/coverage.dat
+
+Set ``COVERAGE=0`` to build the testbenches without coverage, for example when
+you time them. Those runs write no data, and ``make coverage`` then runs the
+covered testbenches again.
 
 What is counted
 ---------------
 
-The figures count the coverage points that Verilator places in the RTL files
-under ``rtl/``. Testbench, model and library shell files are left out. A line
-is hit when a block that contains it ran at least once in any passing test.
-A branch is one arm of an ``if``, ``case`` or conditional operator, as
-Verilator reports it in the lcov file. Tests that are listed as known
-failures are not merged.
+The figures count the coverage points that Verilator places in the files under
+``rtl/``. Testbench, model and library shell files are left out, and so are
+the results of tests listed as known failures. A line is hit when a block that
+contains it ran in a passing test. Verilator places line points only in
+procedural code (``always`` blocks, functions and tasks), so continuous
+assignments and instance connections are not counted, and a file made of them
+alone has no points. The report names every shipped RTL file without points.
 
-Verilator places points only in code that some testbench elaborates. A
-generate branch that no covered testbench selects, and a file that no covered
-testbench compiles, add nothing to either total. The report names every
-shipped RTL file without points.
+A branch is one arm of an ``if``, ``case`` or conditional operator, as
+``verilator_coverage`` writes it to the lcov file. Each arm is counted once
+for every parameter set of its module in every testbench. An arm that one
+parameter set can never take therefore counts as missed, for example the
+flush arm of a FIFO whose flush input is tied low. Such arms are not excluded,
+because the exclusion list works on source lines.
+
+Only code that some covered testbench elaborates has points. A generate
+branch that no covered testbench selects adds nothing to either total.
 
 The 8x8 testbenches (``top``, ``top_stream`` and ``mesh_default``) are built
-without coverage, because their router and interface libraries for the
-default configuration would have to be rebuilt with coverage in every CI run.
-The default configuration's RTL is therefore counted only where a unit
-testbench uses it.
+without coverage. Their default-configuration libraries would otherwise have to
+carry coverage as well. The default configuration's RTL is therefore counted
+only where a unit testbench builds it. Toggle and expression coverage are not
+collected.
 
 Pass and fail
 -------------
@@ -64,16 +76,89 @@ the stage and is listed in :doc:`known_issues`.
 Exclusions
 ----------
 
-Only code that cannot run in any configuration that the testbenches build is
-excluded. Each entry of ``dv/coverage/exclusions.txt`` gives the file, the line
-range and the reason.
+An exclusion is allowed only for code that cannot run in simulation in any
+configuration that the testbenches build. Each entry of
+``dv/coverage/exclusions.txt`` gives the file, the line range and the reason.
+The list holds the package and region-wrapper functions that the RTL calls
+only to set localparams, which Verilator evaluates at elaboration, and one
+package function that nothing calls.
 
 Cover points
 ------------
 
 ``dv/coverage/cover_points.txt`` lists every cover point of the test plans in
-:doc:`verification_mesh` and :doc:`verification_top` with the tests that hit
+:doc:`verification_mesh` and :doc:`verification_top` with the tests named for
 it. A point is hit when at least one of its tests passed in the last run of
-its list, from ``make test`` or ``make measure``. ``bench/*`` stands for every
-test of that testbench's CI list. :doc:`verification_stream` has no cover-point
-table, so the stream build adds no points.
+its list, from ``make test`` or ``make measure``, in the same build folder.
+``bench/*`` stands for every test of that testbench's CI list. The plan in
+:doc:`verification_stream` has no cover-point table, so the stream build adds
+no points. The RTL and testbenches hold no SVA ``cover`` property or
+covergroup, so the report prints ``0/0`` for them.
+
+Results
+-------
+
+The twelve covered testbenches were run on two cores with seed 1 and random
+initial state, as ``make test`` runs them, and all 192 tests passed. The 8x8
+testbenches were not run, so their cover points could not be checked in that
+run.
+
+.. list-table:: Coverage after exclusions
+   :header-rows: 1
+
+   * - RTL folder
+     - Lines
+     - Branches
+   * - ``rtl/cfg``
+     - 160/160 (100.0%)
+     - 807/812 (99.4%)
+   * - ``rtl/common``
+     - 258/258 (100.0%)
+     - 2,429/2,509 (96.8%)
+   * - ``rtl/ni``
+     - 1,827/1,827 (100.0%)
+     - 4,935/4,994 (98.8%)
+   * - ``rtl/router``
+     - 490/490 (100.0%)
+     - 2,956/2,962 (99.8%)
+   * - ``rtl/top``
+     - 15/15 (100.0%)
+     - 12/12 (100.0%)
+   * - Total
+     - 2,750/2,750 (100.0%), target 90% met
+     - 11,139/11,289 (98.7%), target 90% met
+
+The exclusions remove 46 lines and 46 branches. Before them the totals are
+2,750/2,796 lines (98.4%) and 11,139/11,335 branches (98.3%). The files with
+the lowest branch figures are ``cld_pkg`` (78.6%), whose run-time functions
+are called with few argument values, ``cld_ni_net_decode`` (88.9%) and
+``cld_ni_net_regs`` (90.7%), whose table-building functions do not take every
+arm for every configuration, and ``cld_fifo`` (94.8%), whose tied-off flush
+and single-entry pointer arms count as missed.
+
+.. list-table:: Cover points in that run
+   :header-rows: 1
+
+   * - Cover point
+     - Result
+   * - Destination reachable only around the west region
+     - not run (``mesh_default/around_west_region`` is an 8x8 test)
+   * - Adaptive packet falls back to escape beside a region
+     - hit by ``mesh/small_corner_fallback``
+   * - Adaptive hop off the escape path of an application-specific flow
+     - not run (its tests are in ``make measure`` only)
+   * - Full VC buffers at every sink, credits returned one per cycle
+     - hit by ``mesh/small_random_slow_sinks``
+   * - Four packets in a ring of adaptive channels, each turning once
+     - not run (its test is in ``make measure`` only)
+   * - Express flits beside backlogged best-effort traffic
+     - not run (its tests are in ``make measure`` only)
+   * - Table write and read-back on every router, with only the owner answering
+     - hit by every ``mesh`` test
+   * - Idle reported after traffic with drain set
+     - hit by every ``mesh`` test
+   * - Every cover point of the top-level plan except the route around the west
+       region
+     - hit by the ``top_small`` tests named for it
+   * - Route around the west region
+     - not run (``top/west_around`` is an 8x8 test)

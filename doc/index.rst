@@ -35,6 +35,7 @@ that issues the chunks to the region's AXI4 ports through the region wrapper.
    verification_top
    verification_stream
    formal
+   coverage
    stream
    stream_design
    stream_tile

@@ -9,7 +9,12 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-None at present.
+- ``make coverage`` fails in CI on three cover points of the network plan,
+  because every test named for them is in ``make measure`` only. They are
+  the adaptive hop off the escape path of an application-specific flow
+  (``app_r2_single_flow``, ``app_hotspot``), the ring of four adaptive packets
+  (``adaptive_ring``) and express flits beside backlogged best-effort traffic
+  (``express_short``, ``express_bound``).
 
 Missed targets
 --------------
@@ -67,8 +72,7 @@ Features not yet built
 - The SymbiYosys proof on a 3x3 mesh with a 1x1 region. The one-router proof
   is bounded at depths 10 and 9, lets only two ports and two VCs of the
   request class send, and has no full proof (see :doc:`formal`).
-- The ``coverage`` target (90% of lines and branches with the test plan's
-  cover points) and the place-and-route run (``make pnr``).
+- The place-and-route run (``make pnr``).
 
 Weaknesses
 ----------
@@ -108,6 +112,18 @@ Weaknesses
   that cycle without failing. The random tests of ``dv/rob`` reach it 3
   times on the slot lists and 25 times on the entry lists, a count taken once
   by hand with a display on a copy of the list module.
+- Coverage is collected from the unit and small-configuration testbenches
+  only. The 8x8 testbenches are built without it, so RTL that only the default
+  configuration elaborates is counted only where a unit testbench builds it.
+- The branch figure of ``make coverage`` counts every arm once for each
+  parameter set of its module in each testbench. Arms that a parameter set
+  ties off, such as the flush arm of a FIFO whose flush input is tied low,
+  count as missed, because exclusions work on source lines. Verilator counts
+  no continuous assignments, and toggle and expression coverage are not
+  collected.
+- ``port_present`` in ``cld_pkg`` shows no hits, although the router
+  testbench calls it at run time. The cause has not been traced. The function
+  is excluded because the RTL calls it only at elaboration.
 - RREADY and BREADY of the region AXI multiplexer follow the RID and BID
   inputs, so they are unknown whenever a region drives unknown IDs, even with
   RVALID and BVALID low.

@@ -49,11 +49,11 @@ def results(build, bench):
             continue
         with open(tally) as handle:
             for text in handle:
-                words = text.split()
-                if len(words) != 2 or words[0] not in ("passed", "failed", "xfailed", "xpassed"):
+                match = re.fullmatch(r"(passed|failed|xfailed|xpassed) ([\w.-]+)(/[\w.-]+| \(build\))?\n?", text)
+                if not match:
                     raise StageError(f"{tally}: cannot parse '{text.strip()}'")
-                if "/" in words[1]:
-                    outcome[words[1].split("/", 1)[1]] = words[0]
+                if match.group(3) and match.group(3).startswith("/"):
+                    outcome[match.group(3)[1:]] = match.group(1)
     return outcome
 
 
