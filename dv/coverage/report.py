@@ -91,6 +91,9 @@ def merge(build, work):
                 files.append(data)
     if problems:
         raise StageError("tests of covered benches did not pass: " + ", ".join(problems))
+    for path in files:
+        for _ in data_points(path):
+            pass
     print(f"[coverage] merging {len(files)} data files of {len(covered_benches())} testbenches")
 
     os.makedirs(work, exist_ok=True)
@@ -141,20 +144,26 @@ def parse_info(path):
     return records
 
 
-def parse_user_points(path):
-    """Return (hit, total) of the SVA cover and covergroup points in a merged data file"""
-    hit = total = 0
-    with open(path) as handle:
+def data_points(path):
+    """Yield the key and count of every point of a Verilator coverage data file"""
+    with open(path, errors="replace") as handle:
         for number, text in enumerate(handle, 1):
             if number == 1 and text.startswith("# SystemC::Coverage"):
                 continue
             match = re.fullmatch(r"C '(.*)' (\d+)\n?", text)
             if not match:
                 raise StageError(f"{path}:{number}: cannot parse the line")
-            fields = dict(re.findall("\x01([^\x02]*)\x02([^\x01]*)", match.group(1)))
-            if fields.get("page", "").startswith("v_user"):
-                total += 1
-                hit += int(match.group(2)) > 0
+            yield match.group(1), int(match.group(2))
+
+
+def parse_user_points(path):
+    """Return (hit, total) of the SVA cover and covergroup points in a merged data file"""
+    hit = total = 0
+    for key, count in data_points(path):
+        fields = dict(re.findall("\x01([^\x02]*)\x02([^\x01]*)", key))
+        if fields.get("page", "").startswith("v_user"):
+            total += 1
+            hit += count > 0
     return hit, total
 
 
