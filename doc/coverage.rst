@@ -99,7 +99,8 @@ Results
 -------
 
 The twelve covered testbenches were run on two cores with seed 1 and random
-initial state, as ``make test`` runs them, and all 192 tests passed. The 8x8
+initial state, as ``make test`` runs them, and all 192 tests passed. The
+build and run took 30.5 minutes with coverage and 24.0 minutes without it. The 8x8
 testbenches were not run, so their cover points could not be checked in that
 run.
 

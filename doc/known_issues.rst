@@ -121,6 +121,11 @@ Weaknesses
   count as missed, because exclusions work on source lines. Verilator counts
   no continuous assignments, and toggle and expression coverage are not
   collected.
+- Coverage lengthens the build and run of the twelve covered testbenches
+  from 24.0 to 30.5 minutes on two cores (``taskset -c 0,1``, one testbench at
+  a time, two compile jobs), most of it in compiling. The merge and report of
+  ``make coverage`` take about 10 seconds. Both times were taken on a shared,
+  loaded machine.
 - ``port_present`` in ``cld_pkg`` shows no hits, although the router
   testbench calls it at run time. The cause has not been traced. The function
   is excluded because the RTL calls it only at elaboration.
