@@ -127,7 +127,8 @@ Weaknesses
   ``make coverage`` take about 10 seconds. Both times were taken on a shared,
   loaded machine.
 - ``port_present`` in ``cld_pkg`` shows no hits, although the router
-  testbench calls it at run time. The cause has not been traced. The function
+  testbench calls it at run time. That testbench's coverage data holds no
+  point in ``cld_pkg`` at all, and the cause has not been traced. The function
   is excluded because the RTL calls it only at elaboration.
 - RREADY and BREADY of the region AXI multiplexer follow the RID and BID
   inputs, so they are unknown whenever a region drives unknown IDs, even with
