@@ -40,9 +40,10 @@ procedural code (``always`` blocks, functions and tasks), so continuous
 assignments and instance connections are not counted, and a file made of them
 alone has no points. The report names every shipped RTL file without points.
 
-A branch is one arm of an ``if``, ``case`` or conditional operator, as
-``verilator_coverage`` writes it to the lcov file. Each arm is counted once
-for every parameter set of its module in every testbench. An arm that one
+The branches are the branch records that ``verilator_coverage`` writes to the
+lcov file, one for each arm of an ``if``, ``case`` or conditional operator and
+for each block that shares a line with another. Each is counted once for every
+parameter set of its module in every testbench. An arm that one
 parameter set can never take therefore counts as missed, for example the
 flush arm of a FIFO whose flush input is tied low. Such arms are not excluded,
 because the exclusion list works on source lines.
