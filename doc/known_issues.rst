@@ -9,12 +9,7 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-- ``make coverage`` fails in CI on three cover points of the network plan,
-  because every test named for them is in ``make measure`` only. They are
-  the adaptive hop off the escape path of an application-specific flow
-  (``app_r2_single_flow``, ``app_hotspot``), the ring of four adaptive packets
-  (``adaptive_ring``) and express flits beside backlogged best-effort traffic
-  (``express_short``, ``express_bound``).
+None at present.
 
 Missed targets
 --------------
@@ -83,8 +78,8 @@ Weaknesses
   struct type parameters in Verilator 5.052. The testbenches avoid the cost
   by taking the router and the initiator interface from libraries built once
   per configuration. Those libraries exist for ``CldDefaultCfg`` and
-  ``CldSmallCfg`` only, have no trace output, and have not been tried with
-  coverage.
+  ``CldSmallCfg`` only and have no trace output. The small-configuration
+  libraries are built with coverage, the default ones without.
 - The default escape tables built by the C model load the busiest escape
   link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
   between rows 3 and 4 (5.62 before balancing). Further balancing is limited

@@ -257,13 +257,13 @@ Cover points
    * - Adaptive packet falls back to escape beside a region
      - ``corner_fallback``, ``small_corner_fallback``
    * - Adaptive hop off the escape path of an application-specific flow
-     - ``app_r2_single_flow``, ``app_hotspot``
+     - ``app_r2_single_flow``
    * - Full VC buffers at every sink, credits returned one per cycle
-     - ``small_random_slow_sinks``, ``app_hotspot``
+     - ``small_random_slow_sinks``
    * - Four packets in a ring of adaptive channels, each turning once
      - ``adaptive_ring``
    * - Express flits beside backlogged best-effort traffic
-     - ``express_short``, ``express_bound``
+     - ``small_express``
    * - Table write and read-back on every router, with only the owner answering
      - every test
    * - Idle reported after traffic with drain set
@@ -523,15 +523,18 @@ crossbar stage and the balanced default tables.
    * - ``around_west_region``, ``corner_fallback`` (``make test``)
      - pass
      -
-   * - ``adaptive_ring`` (``make measure``)
+   * - ``adaptive_ring`` (``make test``)
      - pass
      - 32 packets, the R1 ring completes
    * - ``random_adaptive``, ``random_escape`` (``make measure``)
      - pass
      - 4,000 packets each
-   * - ``app_hotspot``, ``app_r2_single_flow`` (``make measure``)
+   * - ``app_r2_single_flow`` (``make test``)
      - pass
-     - 3,000 and 400 packets
+     - 400 packets
+   * - ``app_hotspot`` (``make measure``)
+     - pass
+     - 3,000 packets
    * - ``saturation_adaptive`` (``make measure``)
      - fail
      - 0.150 flit/node/cycle accepted with adaptive tables, target 0.28
