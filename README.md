@@ -53,12 +53,16 @@ combining of their status. Its ports and rules are in `doc/stream.rst`.
 The test command is:
 
 ```
-make lint test elab formal mutants
+make lint test coverage elab formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on every shipped build
 (`rtl/cld_noc_*.f`). `make test` builds and runs every testbench listed in
-`dv/*/tests.txt`, the 8x8 top-level and mesh benches included. `make elab`
+`dv/*/tests.txt`, the 8x8 top-level and mesh benches included. `make coverage`
+merges the line and branch coverage that `make test` collects from the unit
+and small-configuration testbenches, prints it per RTL file against the 90%
+targets, and checks that a test of every cover point in the test plans passed.
+`make elab`
 reads each build into Yosys, one elaboration per module, and fails on
 latches, combinational loops, undriven and multiply driven nets. `make formal`
 runs the bounded SymbiYosys proofs of one router and the same harness in
@@ -124,6 +128,7 @@ Measured results against the targets of the requirements:
 | Express latency, default configuration, 200,000 cycles | at most 3h+16 | one packet of 710,824 at 3h+17 (missed), all others within 3h+14 | `make measure` (`mesh_default/express_bound`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
+| RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 100.0% of lines (2,750), 98.7% of branches (11,139 of 11,289), 46 lines excluded with reasons | `make coverage` |
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
