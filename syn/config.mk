@@ -12,9 +12,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Map the region's target interfaces one module at a time, because a flat run of all
+# Map a region wrapper's endpoints one module at a time, because a flat run of all
 # eight takes too long
-ifeq ($(DESIGN_NAME),cld_region_wrap)
+ifneq ($(filter cld_region_wrap cld_region_wrap_stream,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL = 1
 endif
 

@@ -24,10 +24,23 @@ if {[info exists ::env(CLD_ODB)]} {
 # Report missing constraints
 check_setup -verbose
 
-# Report the worst paths and the size
+# Report the worst paths
 report_checks -path_delay max -group_path_count 3 -fields {fanout}
 report_wns
 report_tns
+
+# Summarize the worst path of each clock
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set paths [find_timing_paths -path_delay max -group_path_count 1 -path_group $name]
+  if {[llength $paths] == 0} {
+    puts "worst $name no timed path"
+  }
+  foreach path $paths {
+    puts [format "worst %s slack %.0f ps from %s to %s" $name [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
+}
 
 # Report the RAM macro paths
 set macros [get_cells -quiet -hierarchical *u_macro*]
