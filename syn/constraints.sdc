@@ -86,7 +86,9 @@ if {[llength $local_inputs] > 0} {
   set_input_delay -max [expr {$clk_period * $short_link_fraction}] -clock clk_noc $local_inputs
 }
 
-# Position straps are tied to constants at each instance, so no path starts there
+# Position straps are tied to constants at each instance, so no path starts there.
+# The stream endpoint copies its node strap to the receive TDEST (rx_o), so those
+# outputs are constant too and stay untimed.
 set strap_inputs [get_ports -quiet {node_id_i* port_present_i* port_region_i* endpoint_i*}]
 if {[llength $strap_inputs] > 0} {
   set_false_path -from $strap_inputs

@@ -21,8 +21,56 @@ if {[info exists ::env(CLD_ODB)]} {
   set sta_recovery_removal_checks_enabled 0
 }
 
-# Report missing constraints
+# Check the constraints
+# An output that only copies a position strap is constant at each instance, but check_setup
+# lists it as unconstrained because paths from straps are false. Such outputs are named here,
+# and any other finding fails the run after the reports.
+sta::redirect_string_begin
 check_setup -verbose
+set findings [sta::redirect_string_end]
+puts -nonewline $findings
+set strap_names {}
+if {[info exists ::strap_inputs]} {
+  foreach port $::strap_inputs {
+    lappend strap_names [get_full_name $port]
+  }
+}
+set constraint_errors 0
+set unconstrained_list 0
+foreach line [split $findings "\n"] {
+  if {[regexp {^Warning: (.*)$} $line match finding]} {
+    set unconstrained_list [string match "*unconstrained endpoint*" $finding]
+    if {!$unconstrained_list} {
+      puts "sta: constraint error: $finding"
+      incr constraint_errors
+    }
+    continue
+  }
+  set name [string trim $line]
+  if {!$unconstrained_list || $name eq ""} {
+    continue
+  }
+  set endpoint [get_ports -quiet $name]
+  if {[llength $endpoint] == 0} {
+    set endpoint [get_pins -quiet $name]
+  }
+  set sources {}
+  foreach start [get_fanin -to $endpoint -flat -startpoints_only] {
+    lappend sources [get_full_name $start]
+  }
+  set copies_strap [expr {[llength $sources] > 0}]
+  foreach source $sources {
+    if {[lsearch -exact $strap_names $source] < 0} {
+      set copies_strap 0
+    }
+  }
+  if {$copies_strap} {
+    puts "sta: $name copies strap [join $sources], constant at each instance"
+  } else {
+    puts "sta: constraint error: $name is unconstrained (fan-in [join $sources])"
+    incr constraint_errors
+  }
+}
 
 # Report the worst paths
 report_checks -path_delay max -group_path_count 3 -fields {fanout}
@@ -62,3 +110,9 @@ foreach cell [get_cells -hierarchical *] {
   }
 }
 puts [format "cells %d area %.0f um2" $cells $area]
+
+# Fail on constraint errors
+if {$constraint_errors > 0} {
+  puts "sta: $constraint_errors constraint errors"
+  exit 1
+}
