@@ -55,7 +55,8 @@ model:
 	BUILD_ROOT=$(BUILD) dv/murphi/run.sh
 
 # Synthesize one block with the OpenROAD flow on ASAP7 and time it at the slow corner
-# (cld_router, cld_ni_axi_init, cld_ni_axi_targ, cld_region_wrap, cld_cfg or a wrapper in syn/)
+# (cld_router, cld_ni_axi_init, cld_ni_axi_targ, cld_region_wrap, cld_ni_stream,
+# cld_region_wrap_stream, cld_cfg or a wrapper in syn/)
 SYNTH_DESIGN ?= cld_router
 SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)
 SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/$(SYNTH_DESIGN)/base
@@ -69,7 +70,7 @@ synth:
 	$(ORFS) synth
 	set -o pipefail; CLD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v $(STA_ENV) \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_wc.rpt
-	@grep -E "^(wns|tns|cells)" $(SYNTH_WORK)/timing_wc.rpt
+	@grep -E "^(wns|tns|worst|cells)" $(SYNTH_WORK)/timing_wc.rpt
 
 # Place one block and time it at the slow corner with estimated wire parasitics
 place:
@@ -78,7 +79,7 @@ place:
 	$(ORFS) place
 	set -o pipefail; CLD_ODB=$(SYNTH_RESULTS)/3_place.odb CLD_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
 	  $(STA_ENV) openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_place_wc.rpt
-	@grep -E "^(wns|tns|cells)" $(SYNTH_WORK)/timing_place_wc.rpt
+	@grep -E "^(wns|tns|worst|cells)" $(SYNTH_WORK)/timing_place_wc.rpt
 
 # Prove the router properties with SymbiYosys and run the same harness in Verilator
 formal:
