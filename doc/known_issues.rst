@@ -52,11 +52,12 @@ Targets not yet measured
 ------------------------
 
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
-  routing and the gate-level test have not been run, and the stream region
-  wrapper (``cld_region_wrap_stream``) has not been synthesized.
-- The clock crossings of ``cld_ni_axi_init`` are declared asynchronous, so no
-  maximum-delay limit keeps the bits of a Gray-coded pointer within one
-  period of each other. That skew must be checked after routing.
+  routing and the gate-level test have not been run, and no block but the
+  64-bit router has been placed.
+- The clock crossings of ``cld_ni_axi_init`` and ``cld_ni_stream`` are
+  declared asynchronous, so no maximum-delay limit keeps the bits of a
+  Gray-coded pointer within one period of each other. That skew must be
+  checked after routing.
 - Of the 8x8 mesh measurements in ``make measure``, ``express_bound_seed2``,
   ``saturation_short`` and ``express_short`` have not been run. The others
   were run once on the current design (results in :doc:`verification_mesh`).
@@ -73,6 +74,15 @@ Features not yet built
 Weaknesses
 ----------
 
+- The synthesized stream region wrapper meets the network clock by only
+  +98 ps (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). The worst
+  paths run in the receive side of an endpoint from a flow's window size
+  through the head-slot sum, the flow arbiter and the slot select to the
+  keep register of the read stage. The same paths have +754 ps in the flat
+  ``cld_ni_stream`` run, because the hierarchical run of the wrapper keeps
+  every module boundary. The wrapper has not been placed, and placement is
+  likely to take this margin. Holding each flow's head slot in a register
+  would take the sum off the path.
 - The Verilator lint of each 8x8 build takes about 6.5 minutes and 4 GiB,
   because Verilator writes the logic of every router and interface instance
   out separately. Hierarchical Verilation stops with an internal error on the
