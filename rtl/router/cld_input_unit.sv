@@ -59,12 +59,17 @@ module cld_input_unit
   credit_t                                   credit_q;
   credit_t                                   credit_d;
 
+  flit_t     [NumVcs-1:0][      VcDepth-1:0] storage_q;
+  logic      [NumVcs-1:0][      VcDepth-1:0] write_slot_q;
+  logic      [NumVcs-1:0][      VcDepth-1:0] read_slot_q;
+  logic      [NumVcs-1:0][   LevelWidth-1:0] level_q;
+  logic      [NumVcs-1:0][   LevelWidth-1:0] level_d;
+  logic      [NumVcs-1:0][      VcDepth-1:0] read_slot_d;
+  logic      [NumVcs-1:0][        VcDepth:0] front_select_q;
+  logic      [NumVcs-1:0][        VcDepth:0] front_select_d;
+  flit_t     [NumVcs-1:0]                    front_control;
   logic      [NumVcs-1:0]                    buffer_valid;
   flit_t     [NumVcs-1:0]                    buffer_flit;
-  logic      [NumVcs-1:0]                    push;
-  logic      [NumVcs-1:0]                    push_ready;
-  logic      [NumVcs-1:0]                    buffer_pop;
-  logic      [NumVcs-1:0][   LevelWidth-1:0] level;
   logic      [NumVcs-1:0]                    in_here;
 
   // Capture the link
@@ -98,31 +103,72 @@ module cld_input_unit
   end
 
   // Buffer each VC
+  // Every arriving flit is written, even one that is bypassed and leaves at once, so the
+  // storage and write slot depend only on the input register. A bypassed flit moves the
+  // read slot past its own entry in the same cycle, which leaves the level at zero.
   for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
     assign in_here[v] = in_q.valid && (in_q.vc == cld_vc_t'(v));
-    assign buffer_pop[v] = pop_i[v] && buffer_valid[v];
+    assign buffer_valid[v] = (level_q[v] != '0);
 
-    // A flit that finds its buffer empty and leaves at once is never written.
-    assign push[v] = in_here[v] && !(pop_i[v] && !buffer_valid[v]);
+    always_ff @(posedge clk_i) begin
+      for (int slot = 0; slot < VcDepth; slot++) begin
+        if (in_here[v] && write_slot_q[v][slot]) begin
+          storage_q[v][slot] <= in_q;
+        end
+      end
+    end
 
-    cld_fifo #(
-        .T(flit_t),
-        .DEPTH(VcDepth)
-    ) u_buffer (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(1'b0),
-        .push_valid_i(push[v]),
-        .push_ready_o(push_ready[v]),
-        .push_data_i(in_q),
-        .pop_valid_o(buffer_valid[v]),
-        .pop_ready_i(buffer_pop[v]),
-        .pop_data_o(buffer_flit[v]),
-        .level_o(level[v])
-    );
+    // Step the slots and the level
+    always_comb begin
+      read_slot_d[v] = read_slot_q[v];
+      level_d[v] = level_q[v];
+      if (pop_i[v]) begin
+        read_slot_d[v] = {read_slot_q[v][VcDepth-2:0], read_slot_q[v][VcDepth-1]};
+      end
+      if (in_here[v] && !pop_i[v]) begin
+        level_d[v] = level_q[v] + 1'b1;
+      end else if (pop_i[v] && !in_here[v]) begin
+        level_d[v] = level_q[v] - 1'b1;
+      end
+      front_select_d[v] = {level_d[v] == '0, read_slot_d[v] & {VcDepth{level_d[v] != '0}}};
+    end
 
-    assign front_valid_o[v] = buffer_valid[v] || in_here[v];
-    assign front_flit_o[v]  = buffer_valid[v] ? buffer_flit[v] : in_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_slot_q[v]   <= VcDepth'(1);
+        read_slot_q[v]    <= VcDepth'(1);
+        level_q[v]        <= '0;
+        front_select_q[v] <= {1'b1, VcDepth'(0)};
+      end else begin
+        if (in_here[v]) begin
+          write_slot_q[v] <= {write_slot_q[v][VcDepth-2:0], write_slot_q[v][VcDepth-1]};
+        end
+        read_slot_q[v]    <= read_slot_d[v];
+        level_q[v]        <= level_d[v];
+        front_select_q[v] <= front_select_d[v];
+      end
+    end
+
+    // Read the front entry
+    // The head, tail and route feed allocation and come through their own one-hot select,
+    // which keeps them off the high-fanout select of the payload.
+    always_comb begin
+      buffer_flit[v]   = '0;
+      front_control[v] = in_q & {$bits(flit_t) {front_select_q[v][VcDepth]}};
+      for (int slot = 0; slot < VcDepth; slot++) begin
+        buffer_flit[v] |= storage_q[v][slot] & {$bits(flit_t) {read_slot_q[v][slot]}};
+        front_control[v] |= storage_q[v][slot] & {$bits(flit_t) {front_select_q[v][slot]}};
+      end
+    end
+
+    always_comb begin
+      front_flit_o[v]       = buffer_valid[v] ? buffer_flit[v] : in_q;
+      front_flit_o[v].head  = front_control[v].head;
+      front_flit_o[v].tail  = front_control[v].tail;
+      front_flit_o[v].route = front_control[v].route;
+    end
+
+    assign front_valid_o[v] = !front_select_q[v][VcDepth] || in_here[v];
   end
 
   // Advance VC state
@@ -220,6 +266,7 @@ module cld_input_unit
   logic [NumVcs-1:0] pop_empty;
   logic [NumVcs-1:0] overflow;
   logic [NumVcs-1:0] level_high;
+  logic [NumVcs-1:0] slot_split;
   logic [NumVcs-1:0] body_idle;
   logic [NumVcs-1:0] head_open;
   logic [NumVcs-1:0] body_closed;
@@ -227,13 +274,16 @@ module cld_input_unit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      pop_empty[v]   = pop_i[v] && !front_valid_o[v];
-      overflow[v]    = push[v] && !push_ready[v];
-      level_high[v]  = level[v] > LevelWidth'(VcDepth);
-      body_idle[v]   = front_valid_o[v] && state_q[v] == VcIdle && !front_flit_o[v].head;
-      head_open[v]   = in_here[v] && in_q.head && arrival_open_q[v];
+      pop_empty[v] = pop_i[v] && !front_valid_o[v];
+      overflow[v] = in_here[v] && level_q[v] >= LevelWidth'(VcDepth);
+      level_high[v] = level_q[v] > LevelWidth'(VcDepth);
+      slot_split[v] = !$onehot(write_slot_q[v]) || !$onehot(read_slot_q[v]) ||
+          (front_select_q[v] != {!buffer_valid[v], read_slot_q[v] & {VcDepth{buffer_valid[v]}}}) ||
+          ((level_q[v] == '0) && (write_slot_q[v] != read_slot_q[v]));
+      body_idle[v] = front_valid_o[v] && state_q[v] == VcIdle && !front_flit_o[v].head;
+      head_open[v] = in_here[v] && in_q.head && arrival_open_q[v];
       body_closed[v] = in_here[v] && !in_q.head && !arrival_open_q[v];
-      alloc_busy[v]  = alloc_i[v] && !(state_q[v] == VcIdle && front_valid_o[v]);
+      alloc_busy[v] = alloc_i[v] && !(state_q[v] == VcIdle && front_valid_o[v]);
     end
   end
 
@@ -249,6 +299,9 @@ module cld_input_unit
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) level_high == '0)
   else $error("cld_input_unit: buffer level above depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_split == '0)
+  else $error("cld_input_unit: buffer slots out of step with the level");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) body_idle == '0)
   else $error("cld_input_unit: body flit without a packet open on its VC");

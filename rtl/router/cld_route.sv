@@ -46,17 +46,19 @@ module cld_route
   localparam int unsigned EntryIndexWidth = $clog2(MaxNodes);
   localparam logic [CfgOffsetWidth-1:0] TableLimit = 12'h100;
 
-  cld_table_entry_t [       MaxNodes-1:0]                                table_q;
-  cld_table_entry_t [        NumDirs-1:0][MaxNodes-1:0]                  copy_q;
-  cld_node_t        [        NumDirs-1:0]                                neighbour_id;
-  logic             [        NumDirs-1:0]                                neighbour_router;
-  logic             [       NumPorts-1:0]                                ejection;
-  logic                                                                  table_access;
-  logic             [EntryIndexWidth-1:0]                                entry_index;
-  cld_cfgbus_rsp_t                                                       cfg_rsp_q;
-  logic             [  PatienceWidth-1:0]                                patience_q;
-  logic             [       NumPorts-1:0][  NumVcs-1:0]                  sel_grantable_q;
-  logic             [       NumPorts-1:0][  NumVcs-1:0][CreditWidth-1:0] sel_credit_q;
+  cld_table_entry_t [       MaxNodes-1:0]                             table_q;
+  cld_table_entry_t [        NumDirs-1:0][MaxNodes-1:0]               copy_q;
+  cld_node_t        [        NumDirs-1:0]                             neighbour_id;
+  logic             [        NumDirs-1:0]                             neighbour_router;
+  logic             [       NumPorts-1:0]                             ejection;
+  logic                                                               table_access;
+  logic             [EntryIndexWidth-1:0]                             entry_index;
+  cld_cfgbus_rsp_t                                                    cfg_rsp_q;
+  logic             [  PatienceWidth-1:0]                             patience_q;
+  logic             [       NumPorts-1:0][  NumVcs-1:0]               sel_grantable_q;
+  logic             [       NumPorts-1:0][  NumVcs-1:0]               sel_ready_q;
+  logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] sel_beats_q;
+  logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] beats;
 
   // Derive neighbours from the straps
   // A neighbour id is only used when that port is present, so wrap-around is harmless.
@@ -183,17 +185,39 @@ module cld_route
     end
   end
 
+  // Rank output ports by credits, the lower port first on a tie
+  always_comb begin
+    for (int w = 0; w < NumVcs; w++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int other = 0; other < NumPorts; other++) begin
+          if (o < other) begin
+            beats[w][o][other] = out_credit_i[o][w] >= out_credit_i[other][w];
+          end else begin
+            beats[w][o][other] = out_credit_i[o][w] > out_credit_i[other][w];
+          end
+        end
+      end
+    end
+  end
+
   // Sample output state for selection
-  // Selection works on state one cycle old to keep it off the allocation path.
+  // Selection works on state one cycle old to keep it off the allocation path. The credit
+  // ranking is registered too, so the choice of port is a one-hot pick.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       patience_q      <= PatienceWidth'(4);
       sel_grantable_q <= '0;
-      sel_credit_q    <= '0;
+      sel_ready_q     <= '0;
+      sel_beats_q     <= '0;
     end else begin
-      patience_q      <= cfg_req_i.patience;
-      sel_grantable_q <= out_grantable_i;
-      sel_credit_q    <= out_credit_i;
+      patience_q  <= cfg_req_i.patience;
+      sel_beats_q <= beats;
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int w = 0; w < NumVcs; w++) begin
+          sel_grantable_q[o][w] <= out_grantable_i[o][w];
+          sel_ready_q[o][w]     <= out_grantable_i[o][w] && (out_credit_i[o][w] != '0);
+        end
+      end
     end
   end
 
@@ -201,15 +225,15 @@ module cld_route
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        logic      [    NumDirs-1:0] mask;
-        cld_port_t                   escape;
-        cld_vc_t                     class_base;
-        cld_vc_t                     adaptive_vc;
-        logic      [   NumPorts-1:0] candidate;
-        logic      [   NumPorts-1:0] qualifies;
-        logic                        any_grantable;
-        logic      [CreditWidth-1:0] best_credit;
-        cld_port_t                   best_port;
+        logic      [ NumDirs-1:0] mask;
+        cld_port_t                escape;
+        cld_vc_t                  class_base;
+        cld_vc_t                  adaptive_vc;
+        logic      [NumPorts-1:0] candidate;
+        logic      [NumPorts-1:0] qualifies;
+        logic      [NumPorts-1:0] best;
+        logic                     any_grantable;
+        cld_port_t                best_port;
 
         mask        = head_route_i[p][v].adaptive;
         escape      = head_route_i[p][v].escape;
@@ -223,18 +247,21 @@ module cld_route
         end
 
         any_grantable = 1'b0;
-        best_credit   = '0;
-        best_port     = '0;
         for (int o = 0; o < NumPorts; o++) begin
-          qualifies[o] = candidate[o] && sel_grantable_q[o][adaptive_vc] &&
-              (sel_credit_q[o][adaptive_vc] != '0);
-          if (candidate[o] && sel_grantable_q[o][adaptive_vc]) begin
-            any_grantable = 1'b1;
+          qualifies[o] = candidate[o] && sel_ready_q[o][adaptive_vc];
+          any_grantable |= candidate[o] && sel_grantable_q[o][adaptive_vc];
+        end
+
+        // Pick the qualifying port with the most credits
+        best_port = '0;
+        for (int o = 0; o < NumPorts; o++) begin
+          best[o] = qualifies[o];
+          for (int other = 0; other < NumPorts; other++) begin
+            if (other != o) begin
+              best[o] &= !qualifies[other] || sel_beats_q[adaptive_vc][o][other];
+            end
           end
-          if (qualifies[o] && sel_credit_q[o][adaptive_vc] > best_credit) begin
-            best_credit = sel_credit_q[o][adaptive_vc];
-            best_port   = cld_port_t'(o);
-          end
+          best_port |= cld_port_t'(o) & {$bits(cld_port_t) {best[o]}};
         end
 
         req_valid_o[p][v] = 1'b0;

@@ -64,6 +64,8 @@ module cld_router
   // Output VC state
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_grantable;
   logic           [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    out_has_credit;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    out_ready;
   logic                                                         outputs_idle;
   logic           [NumPorts-1:0]                                ejection;
 
@@ -183,6 +185,16 @@ module cld_router
     end
   end
 
+  // Summarize output VCs
+  always_comb begin
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        out_has_credit[o][w] = (out_credit[o][w] != '0);
+        out_ready[o][w]      = out_grantable[o][w] && out_has_credit[o][w];
+      end
+    end
+  end
+
   // Build switch requests
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -198,7 +210,7 @@ module cld_router
         sw_vc[p][v]    = active[p][v] ? out_vc[p][v] : vc_req_vc[p][v];
 
         if (active[p][v]) begin
-          sw_req[p][v] = front_valid[p][v] && (out_credit[out_port[p][v]][out_vc[p][v]] != '0);
+          sw_req[p][v] = front_valid[p][v] && out_has_credit[out_port[p][v]][out_vc[p][v]];
         end else if (sink[p][v]) begin
           sw_req[p][v]  = front_valid[p][v];
           sw_sink[p][v] = 1'b1;
@@ -208,8 +220,7 @@ module cld_router
         end else if (head_routable[p][v] && vc_req[p][v]) begin
           // Request only an output VC that can be granted now, so a head waiting for a
           // held VC never takes the input port from the other VCs.
-          sw_req[p][v] = out_grantable[vc_req_port[p][v]][vc_req_vc[p][v]] &&
-              (out_credit[vc_req_port[p][v]][vc_req_vc[p][v]] != '0);
+          sw_req[p][v] = out_ready[vc_req_port[p][v]][vc_req_vc[p][v]];
           sw_spec[p][v] = 1'b1;
           if (!express) begin
             sw_level[p][v] = LevelSpeculative;

@@ -171,12 +171,7 @@ module cld_sw_alloc_xbar
   // Keep a speculative grant only if its output VC was granted too
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      input_sent[p] = 1'b0;
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        if (output_gnt[o][p]) begin
-          input_sent[p] = !win_spec[p] || win_vc_ok[p];
-        end
-      end
+      input_sent[p] = (port_gnt[p] != '0) && (!win_spec[p] || win_vc_ok[p]);
       input_used[p] = input_sent[p] || (input_any[p] && win_sink[p]);
     end
   end
@@ -185,21 +180,20 @@ module cld_sw_alloc_xbar
     assign pop_o[p] = input_used[p] ? input_gnt[p] : '0;
   end
 
+  // Report the flit of each output
+  // The selects are one-hot, so the fields are merged by AND-OR.
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      sent_o[o]      = 1'b0;
       sent_vc_o[o]   = '0;
       sent_head_o[o] = 1'b0;
       sent_tail_o[o] = 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         select_d[o][p] = output_gnt[o][p] && input_sent[p];
-        if (select_d[o][p]) begin
-          sent_o[o]      = 1'b1;
-          sent_vc_o[o]   = win_vc[p];
-          sent_head_o[o] = win_flit[p].head;
-          sent_tail_o[o] = win_flit[p].tail;
-        end
+        sent_vc_o[o] |= win_vc[p] & {$bits(cld_vc_t){select_d[o][p]}};
+        sent_head_o[o] |= win_flit[p].head && select_d[o][p];
+        sent_tail_o[o] |= win_flit[p].tail && select_d[o][p];
       end
+      sent_o[o] = |select_d[o];
     end
   end
 
