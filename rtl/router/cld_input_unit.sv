@@ -64,6 +64,7 @@ module cld_input_unit
   logic      [NumVcs-1:0][      VcDepth-1:0] read_slot_q;
   logic      [NumVcs-1:0][   LevelWidth-1:0] level_q;
   logic      [NumVcs-1:0][   LevelWidth-1:0] level_d;
+  logic      [NumVcs-1:0]                    empty_d;
   logic      [NumVcs-1:0][      VcDepth-1:0] read_slot_d;
   logic      [NumVcs-1:0][        VcDepth:0] front_select_q;
   logic      [NumVcs-1:0][        VcDepth:0] front_select_d;
@@ -130,7 +131,11 @@ module cld_input_unit
       end else if (pop_i[v] && !in_here[v]) begin
         level_d[v] = level_q[v] - 1'b1;
       end
-      front_select_d[v] = {level_d[v] == '0, read_slot_d[v] & {VcDepth{level_d[v] != '0}}};
+
+      // Decide emptiness from the old level, which keeps the level adder off the grant path
+      empty_d[v] = ((level_q[v] == '0) && (pop_i[v] || !in_here[v])) ||
+          ((level_q[v] == LevelWidth'(1)) && pop_i[v] && !in_here[v]);
+      front_select_d[v] = {empty_d[v], read_slot_d[v] & {VcDepth{!empty_d[v]}}};
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

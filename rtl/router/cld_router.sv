@@ -306,19 +306,23 @@ module cld_router
   end
 
   // Report sunk heads
+  // An unroutable head leaves whenever its input grant is won, so the input grant stands in
+  // for the pop here and keeps the output arbitration off this register. At most one head
+  // is sunk per cycle, so the fields are merged by AND-OR.
   always_comb begin
     route_err_d = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (pop[p][v] && head_unroutable[p][v]) begin
-          route_err_d.valid     = 1'b1;
-          route_err_d.node      = node_id_i;
-          route_err_d.in_port   = cld_port_t'(p);
-          route_err_d.dst       = cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]);
-          route_err_d.rsp_class = (v >= int'(VcRspEscape));
-        end
+        logic sunk;
+        sunk = sw_win[p][v] && head_unroutable[p][v];
+        route_err_d.valid |= sunk;
+        route_err_d.in_port |= cld_port_t'(p) & {$bits(cld_port_t){sunk}};
+        route_err_d.dst |= cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]) &
+            {EndpointWidth{sunk}};
+        route_err_d.rsp_class |= sunk && (v >= int'(VcRspEscape));
       end
     end
+    route_err_d.node = route_err_d.valid ? node_id_i : '0;
   end
 
   // Register the report twice, so it appears in the cycle a routable head would have
@@ -346,6 +350,10 @@ module cld_router
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop & head_unroutable))
   else $error("cld_router: two unroutable heads sunk in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pop & head_unroutable) == (sw_win & head_unroutable))
+  else $error("cld_router: unroutable head granted but not sunk");
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
