@@ -64,6 +64,8 @@ module cld_router
   // Output VC state
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_grantable;
   logic           [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    out_has_credit;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    out_ready;
   logic                                                         outputs_idle;
   logic           [NumPorts-1:0]                                ejection;
 
@@ -183,6 +185,16 @@ module cld_router
     end
   end
 
+  // Summarize output VCs
+  always_comb begin
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        out_has_credit[o][w] = (out_credit[o][w] != '0);
+        out_ready[o][w]      = out_grantable[o][w] && out_has_credit[o][w];
+      end
+    end
+  end
+
   // Build switch requests
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -198,7 +210,7 @@ module cld_router
         sw_vc[p][v]    = active[p][v] ? out_vc[p][v] : vc_req_vc[p][v];
 
         if (active[p][v]) begin
-          sw_req[p][v] = front_valid[p][v] && (out_credit[out_port[p][v]][out_vc[p][v]] != '0);
+          sw_req[p][v] = front_valid[p][v] && out_has_credit[out_port[p][v]][out_vc[p][v]];
         end else if (sink[p][v]) begin
           sw_req[p][v]  = front_valid[p][v];
           sw_sink[p][v] = 1'b1;
@@ -208,8 +220,7 @@ module cld_router
         end else if (head_routable[p][v] && vc_req[p][v]) begin
           // Request only an output VC that can be granted now, so a head waiting for a
           // held VC never takes the input port from the other VCs.
-          sw_req[p][v] = out_grantable[vc_req_port[p][v]][vc_req_vc[p][v]] &&
-              (out_credit[vc_req_port[p][v]][vc_req_vc[p][v]] != '0);
+          sw_req[p][v] = out_ready[vc_req_port[p][v]][vc_req_vc[p][v]];
           sw_spec[p][v] = 1'b1;
           if (!express) begin
             sw_level[p][v] = LevelSpeculative;
@@ -295,19 +306,23 @@ module cld_router
   end
 
   // Report sunk heads
+  // An unroutable head leaves whenever its input grant is won, so the input grant stands in
+  // for the pop here and keeps the output arbitration off this register. At most one head
+  // is sunk per cycle, so the fields are merged by AND-OR.
   always_comb begin
     route_err_d = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (pop[p][v] && head_unroutable[p][v]) begin
-          route_err_d.valid     = 1'b1;
-          route_err_d.node      = node_id_i;
-          route_err_d.in_port   = cld_port_t'(p);
-          route_err_d.dst       = cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]);
-          route_err_d.rsp_class = (v >= int'(VcRspEscape));
-        end
+        logic sunk;
+        sunk = sw_win[p][v] && head_unroutable[p][v];
+        route_err_d.valid |= sunk;
+        route_err_d.in_port |= cld_port_t'(p) & {$bits(cld_port_t){sunk}};
+        route_err_d.dst |= cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]) &
+            {EndpointWidth{sunk}};
+        route_err_d.rsp_class |= sunk && (v >= int'(VcRspEscape));
       end
     end
+    route_err_d.node = route_err_d.valid ? node_id_i : '0;
   end
 
   // Register the report twice, so it appears in the cycle a routable head would have
@@ -335,6 +350,10 @@ module cld_router
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop & head_unroutable))
   else $error("cld_router: two unroutable heads sunk in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pop & head_unroutable) == (sw_win & head_unroutable))
+  else $error("cld_router: unroutable head granted but not sunk");
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
