@@ -9,6 +9,8 @@ module cld_router_tb;
   localparam longint CycleLimit = 400000;
   localparam int HopLatency = 3;
   localparam int CreditDelay = 2;
+  localparam int CreditLoop = 5;
+  localparam int CreditTurn = CreditLoop - CreditDelay;
   localparam int ErrorLimit = 20;
   localparam int HistoryDepth = 8;
 
@@ -18,8 +20,12 @@ module cld_router_tb;
     cld_endpoint_t dst;
     int length;
     longint ready_at;
+    int gap;
+    longint body_at;
     longint head_in;
     longint head_out;
+    longint tail_in;
+    longint tail_out;
     bit sink;
     bit reported;
     bit done;
@@ -39,6 +45,12 @@ module cld_router_tb;
     longint  due;
     cld_vc_t vc;
   } credit_return_t;
+
+  typedef struct {
+    int id;
+    int index;
+    longint sent;
+  } flit_record_t;
 
   typedef struct {
     longint in_sent;
@@ -113,6 +125,17 @@ module cld_router_tb;
   int send_credit[NumPorts][NumVcs];
   int last_vc[NumPorts];
   int send_rate;
+  longint next_send[NumPorts][NumVcs];
+  flit_record_t in_fifo[NumPorts][NumVcs][$];
+  flit_record_t leaving[NumPorts];
+  longint leaving_at[NumPorts];
+  bit exact_flit_latency;
+  int allowance[NumPorts][NumVcs];
+  longint released_at[NumPorts][NumVcs];
+  int throttle;
+  bit turn_check[NumPorts][NumVcs];
+  int turn_checked;
+  int timed_heads;
 
   int outstanding[NumPorts][NumVcs];
   longint empty_since[NumPorts][NumVcs];
@@ -268,6 +291,10 @@ module cld_router_tb;
     return route;
   endfunction
 
+  function automatic longint max_cycle(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Flit payloads
 
   function automatic logic [31:0] mix(int id, int index, int word);
@@ -295,7 +322,12 @@ module cld_router_tb;
       pending[p].delete();
       credit_queue[p].delete();
       last_vc[p] = 0;
+      leaving_at[p] = -1;
       for (int v = 0; v < NumVcs; v++) begin
+        in_fifo[p][v].delete();
+        next_send[p][v] = 0;
+        allowance[p][v] = 0;
+        released_at[p][v] = -1;
         current[p][v] = -1;
         next_flit[p][v] = 0;
         send_credit[p][v] = VcDepth;
@@ -451,6 +483,7 @@ module cld_router_tb;
     end
 
     // Check the latency where it is exact
+    if (exact_latency[packet.vc]) timed_heads++;
     if (exact_latency[packet.vc] && now - packet.head_in != HopLatency)
       fail($sformatf(
            "packet %0d VC %0d took %0d cycles from input %0d to output %0d",
@@ -469,6 +502,7 @@ module cld_router_tb;
     int id;
     int index;
     int extra;
+    int source;
     if (!present[port]) fail($sformatf("flit on absent output %0d", port));
     if (flit.vc >= NumVcs) begin
       fail($sformatf("output %0d sends on VC %0d", port, flit.vc));
@@ -524,6 +558,48 @@ module cld_router_tb;
     end
     if (packets[id].sink)
       fail($sformatf("flit of unroutable packet %0d left on port %0d", id, port));
+
+    // Match the flit to the credit its input returned one cycle earlier
+    source = packets[id].in_port;
+    if (leaving_at[source] != now || leaving[source].id != id || leaving[source].index != index) begin
+      fail($sformatf(
+           "packet %0d flit %0d left on port %0d without its credit from input %0d one cycle before",
+           id,
+           index,
+           port,
+           source
+           ));
+    end else begin
+      // Check a flit that waited for a held credit leaves one credit turn after it
+      if (turn_check[port][flit.vc] && released_at[port][flit.vc] >= 0) begin
+        if (now != max_cycle(
+                leaving[source].sent + HopLatency, released_at[port][flit.vc] + CreditTurn
+            ))
+          fail($sformatf(
+               "packet %0d flit %0d left output %0d VC %0d at %0d, sent at %0d, credit freed at %0d",
+               id,
+               index,
+               port,
+               flit.vc,
+               now,
+               leaving[source].sent,
+               released_at[port][flit.vc]
+               ));
+        released_at[port][flit.vc] = -1;
+        turn_checked++;
+      end
+
+      if (exact_flit_latency && now - leaving[source].sent != HopLatency)
+        fail($sformatf(
+             "packet %0d flit %0d took %0d cycles from input %0d to output %0d",
+             id,
+             index,
+             now - leaving[source].sent,
+             source,
+             port
+             ));
+      leaving_at[source] = -1;
+    end
     if (packets[id].done) fail($sformatf("packet %0d delivered twice", id));
     if (index != packets[id].flits_out)
       fail($sformatf(
@@ -539,6 +615,7 @@ module cld_router_tb;
     packets[id].flits_out++;
     if (flit.tail) begin
       packets[id].done = 1'b1;
+      packets[id].tail_out = now;
       open_packet[port][flit.vc] = -1;
       done_count++;
     end else begin
@@ -591,7 +668,25 @@ module cld_router_tb;
     history_t back1;
     history_t back2;
     history_t back3;
+    flit_record_t record;
     bit quiet;
+
+    // Check output flits and route errors
+    for (int p = 0; p < NumPorts; p++) if (out_flit[p].valid) check_flit(p, out_flit[p], now);
+    if (route_err.valid) check_route_err(now);
+
+    // Check every credit of the last cycle was followed by its flit
+    for (int p = 0; p < NumPorts; p++) begin
+      if (leaving_at[p] >= 0 && leaving_at[p] <= now) begin
+        fail($sformatf(
+             "input %0d returned the credit of packet %0d flit %0d, which did not leave a cycle later",
+             p,
+             leaving[p].id,
+             leaving[p].index
+             ));
+        leaving_at[p] = -1;
+      end
+    end
 
     // Collect input credits
     for (int p = 0; p < NumPorts; p++) begin
@@ -604,15 +699,23 @@ module cld_router_tb;
           if (send_credit[p][in_credit[p].vc] > VcDepth)
             fail($sformatf("input %0d VC %0d returned a credit it does not owe", p, in_credit[p].vc
                  ));
+
+          // Free the oldest flit of the VC, which must leave next cycle unless it is sunk
+          if (in_fifo[p][in_credit[p].vc].size() == 0) begin
+            fail($sformatf(
+                 "input %0d VC %0d returned a credit before a flit arrived", p, in_credit[p].vc));
+          end else begin
+            record = in_fifo[p][in_credit[p].vc].pop_front();
+            if (!packets[record.id].sink) begin
+              leaving[p] = record;
+              leaving_at[p] = now + 1;
+            end
+          end
         end
         cum_in_credit++;
         last_progress = now;
       end
     end
-
-    // Check output flits and route errors
-    for (int p = 0; p < NumPorts; p++) if (out_flit[p].valid) check_flit(p, out_flit[p], now);
-    if (route_err.valid) check_route_err(now);
 
     // Check the configuration response
     if (cfg_expect_valid[now%4]) begin
@@ -700,9 +803,12 @@ module cld_router_tb;
     for (int p = 0; p < NumPorts; p++) begin
       credit = '0;
       for (int i = 0; i < credit_queue[p].size(); i++) begin
-        if (credit_queue[p][i].due <= now && !hold[p][credit_queue[p][i].vc]) begin
+        if (credit_queue[p][i].due <= now &&
+            (!hold[p][credit_queue[p][i].vc] || allowance[p][credit_queue[p][i].vc] > 0)) begin
           credit.valid = 1'b1;
           credit.vc = credit_queue[p][i].vc;
+          if (hold[p][credit.vc]) allowance[p][credit.vc]--;
+          released_at[p][credit.vc] = now;
           credit_queue[p].delete(i);
           outstanding[p][credit.vc]--;
           if (outstanding[p][credit.vc] == 0) empty_since[p][credit.vc] = now;
@@ -753,7 +859,9 @@ module cld_router_tb;
       // Pick a VC with a flit and a credit
       candidates.delete();
       for (int v = 0; v < NumVcs; v++) begin
-        if (current[p][v] >= 0 && send_credit[p][v] > 0) candidates.push_back(v);
+        if (current[p][v] >= 0 && send_credit[p][v] > 0 && now >= next_send[p][v] &&
+            (next_flit[p][v] == 0 || now >= packets[current[p][v]].body_at))
+          candidates.push_back(v);
       end
       if (candidates.size() > 0 && pick(1000) < send_rate) begin
         vc = candidates[pick(candidates.size())];
@@ -777,6 +885,9 @@ module cld_router_tb;
           packets[id].head_in = now;
           if (packets[id].sink) sink_queue.push_back(id);
         end
+        if (flit.tail) packets[id].tail_in = now;
+        in_fifo[p][vc].push_back('{id: id, index: index, sent: now});
+        next_send[p][vc] = now + packets[id].gap;
         if (trace)
           $display(
               "[%0d] in %0d: VC %0d packet %0d flit %0d%s%s route %h credits %0d",
@@ -844,6 +955,15 @@ module cld_router_tb;
     end
   endtask
 
+  // Hold and free downstream credits at random
+
+  task automatic throttle_credits();
+    if (throttle == 0) return;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) if (pick(1000) < throttle) hold[p][v] = !hold[p][v];
+    end
+  endtask
+
   // Run the links every cycle
 
   always @(posedge clk) begin
@@ -857,6 +977,7 @@ module cld_router_tb;
       observe(cycle);
       cycle++;
       drive_cfg(cycle);
+      throttle_credits();
       drive_credits(cycle);
       drive_flits(cycle);
       if (cycle - last_progress > StallLimit && !all_quiet()) begin
@@ -925,8 +1046,12 @@ module cld_router_tb;
         dst: dst,
         length: length,
         ready_at: ready_at,
+        gap: 1,
+        body_at: 0,
         head_in: -1,
         head_out: -1,
+        tail_in: -1,
+        tail_out: -1,
         sink: unroutable_here(dst, vc),
         reported: 1'b0,
         done: 1'b0,
@@ -1552,6 +1677,656 @@ module cld_router_tb;
     wait_quiet("traffic after reset");
   endtask
 
+  // Directed test helpers
+
+  task automatic wait_until(longint at);
+    while (cycle < at) @(negedge clk);
+  endtask
+
+  task automatic wait_sent(int id);
+    longint start;
+    start = cycle;
+    while (packets[id].tail_in < 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) begin
+        $display("FAIL %s: packet %0d was never sent", test_name, id);
+        $fatal(1);
+      end
+    end
+  endtask
+
+  task automatic hold_port(int port, bit value);
+    for (int v = 0; v < NumVcs; v++) begin
+      hold[port][v] = value;
+      allowance[port][v] = 0;
+    end
+  endtask
+
+  // Free one held credit of an output VC and wait until it is driven
+  task automatic free_credit(int port, cld_vc_t vc);
+    longint start;
+    allowance[port][vc] = 1;
+    start = cycle;
+    while (allowance[port][vc] > 0) begin
+      @(negedge clk);
+      if (cycle - start > 100) begin
+        $display("FAIL %s: output %0d VC %0d has no credit to free", test_name, port, vc);
+        $fatal(1);
+      end
+    end
+  endtask
+
+  // Present port other than the given ones, counted from an offset
+  function automatic int other_port(int avoid, int avoid2, int offset);
+    int ports[$];
+    for (int p = 0; p < NumPorts; p++)
+    if (present[p] && p != avoid && p != avoid2) ports.push_back(p);
+    return ports[offset%ports.size()];
+  endfunction
+
+  function automatic int present_count();
+    int count;
+    count = 0;
+    for (int p = 0; p < NumPorts; p++) count += present[p];
+    return count;
+  endfunction
+
+  // Write one destination per output port whose escape and adaptive port is that output
+  task automatic plan_routes(output cld_endpoint_t via[NumPorts]);
+    cld_table_entry_t entry;
+    int dest;
+    dest  = 0;
+    drain = 1'b1;
+    for (int q = 0; q < NumPorts; q++) begin
+      via[q] = endpoint(node_id, PortLocal);
+      if (!present[q]) continue;
+      if (is_ejection(q)) begin
+        via[q] = endpoint(node_id, q);
+        continue;
+      end
+      while (dest == int'(node_id) || !node_live(CFG, dest)) dest++;
+      entry = '0;
+      entry.req_valid = 1'b1;
+      entry.rsp_valid = 1'b1;
+      entry.req_escape = cld_port_t'(q);
+      entry.rsp_escape = cld_port_t'(q);
+      entry.adaptive = NumDirs'(1) << q;
+      write_entry(node_id, dest, entry);
+      via[q] = endpoint(dest, PortLocal);
+      dest++;
+    end
+    cfg_flush();
+    drain = 1'b0;
+  endtask
+
+  function automatic bit keeps_vc(cld_vc_t vc);
+    return vc_kind(vc) != 1;
+  endfunction
+
+  // Single flits into empty VCs that can leave at once, with the output VC free or blocked
+  task automatic test_bypass();
+    cld_endpoint_t via[NumPorts];
+    int out_port;
+    int other;
+    int id;
+    int holder;
+    int cases;
+    cld_vc_t wait_vc;
+    longint start;
+    longint expected;
+    load_tables(0);
+    plan_routes(via);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    cases = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!present[p]) continue;
+      for (int v = 0; v < NumVcs; v++) begin
+        out_port = other_port(p, p, v);
+        other = other_port(p, out_port, v);
+        $display("[%0d] input %0d VC %0d to output %0d: free, credit-blocked and VC-held cases",
+                 cycle, p, v, out_port);
+
+        // Leave through the bypass with the output VC free
+        exact_flit_latency = 1'b1;
+        void'(send_packet(p, cld_vc_t'(v), via[out_port], 1 + 3 * (v % 2), cycle + 2));
+        wait_quiet("bypass with a free output VC");
+        exact_flit_latency = 1'b0;
+        cases++;
+
+        // Arrive with no output credit and get one a few cycles before or after
+        for (int offset = -2; offset <= 3; offset++) begin
+          hold_port(out_port, 1'b1);
+          for (int k = 0; k < 3; k++) begin
+            holder =
+                send_packet(other, class_vc(rsp_class(cld_vc_t'(v)), k), via[out_port], VcDepth);
+          end
+          wait_sent(holder);
+          run_cycles(8);
+          wait_vc = keeps_vc(cld_vc_t'(v)) ? cld_vc_t'(v) : class_vc(rsp_class(cld_vc_t'(v)), 0);
+          start = cycle + 6;
+          id = send_packet(p, cld_vc_t'(v), via[out_port], 1, start);
+          wait_until(start + offset - 1);
+          free_credit(out_port, wait_vc);
+          run_cycles(12);
+          expected = max_cycle(packets[id].head_in + HopLatency,
+                               released_at[out_port][wait_vc] + CreditTurn);
+          if (packets[id].head_out != expected)
+            fail($sformatf(
+                 "input %0d VC %0d flit sent at %0d, credit freed at %0d, left at %0d, expected %0d",
+                 p,
+                 v,
+                 packets[id].head_in,
+                 released_at[out_port][wait_vc],
+                 packets[id].head_out,
+                 expected
+                 ));
+          hold_port(out_port, 1'b0);
+          wait_quiet("credit-blocked bypass");
+          cases++;
+        end
+
+        // Arrive while another input holds the output VC
+        if (!keeps_vc(cld_vc_t'(v))) continue;
+        for (int offset = -5; offset <= 3; offset++) begin
+          holder = send_packet(other, cld_vc_t'(v), via[out_port], 6, cycle + 2);
+          packets[holder].gap = 2;
+          id = send_packet(p, cld_vc_t'(v), via[out_port], 1, cycle + 12 + offset);
+          wait_quiet("bypass behind a held output VC");
+          expected = max_cycle(packets[id].head_in + HopLatency, packets[holder].tail_out + 1);
+          if (packets[id].head_in >= packets[holder].tail_out &&
+              packets[id].head_out != packets[id].head_in + HopLatency)
+            fail($sformatf(
+                 "flit sent at %0d after the holder's tail left at %0d took %0d cycles",
+                 packets[id].head_in,
+                 packets[holder].tail_out,
+                 packets[id].head_out - packets[id].head_in
+                 ));
+          if (packets[id].head_out > max_cycle(
+                  packets[id].head_in, packets[holder].tail_out
+              ) + HopLatency)
+            fail($sformatf(
+                 "flit sent at %0d behind a tail that left at %0d waited until %0d",
+                 packets[id].head_in,
+                 packets[holder].tail_out,
+                 packets[id].head_out
+                 ));
+          cases++;
+        end
+      end
+    end
+    $display("[%0d] %0d bypass cases checked", cycle, cases);
+  endtask
+
+  // Stream on one VC while every downstream credit comes back alone, so the count toggles
+  task automatic test_credit_toggle(int flits);
+    cld_endpoint_t via[NumPorts];
+    int in_port;
+    int out_port;
+    int sent;
+    int id;
+    int wait_cycles[NumVcs];
+    longint start;
+    load_tables(0);
+    plan_routes(via);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    for (int v = 0; v < NumVcs; v++) begin
+      in_port  = other_port(-1, -1, v);
+      out_port = other_port(in_port, in_port, v + 1);
+      $display("[%0d] VC %0d from input %0d to output %0d, credits freed one at a time", cycle, v,
+               in_port, out_port);
+      hold_port(out_port, 1'b1);
+      for (int w = 0; w < NumVcs; w++) begin
+        turn_check[out_port][w] = keeps_vc(cld_vc_t'(v));
+        released_at[out_port][w] = -1;
+        wait_cycles[w] = -1;
+      end
+      sent = 0;
+      while (sent < flits) begin
+        id = send_packet(in_port, cld_vc_t'(v), via[out_port], 1 + pick(5));
+        sent += packets[id].length;
+      end
+
+      // Free one credit whenever the router has none left on a VC
+      start = cycle;
+      while (packets[id].tail_out < 0) begin
+        @(negedge clk);
+        for (int w = 0; w < NumVcs; w++) begin
+          if (outstanding[out_port][w] < VcDepth || allowance[out_port][w] > 0) begin
+            wait_cycles[w] = -1;
+          end else if (wait_cycles[w] < 0) begin
+            wait_cycles[w] = pick(4);
+          end else if (wait_cycles[w] == 0) begin
+            allowance[out_port][w] = 1;
+            wait_cycles[w] = -1;
+          end else begin
+            wait_cycles[w]--;
+          end
+        end
+        if (cycle - start > 40 * flits) begin
+          dump_state();
+          $display("FAIL %s: toggled stream stopped", test_name);
+          $fatal(1);
+        end
+      end
+      for (int w = 0; w < NumVcs; w++) turn_check[out_port][w] = 1'b0;
+      hold_port(out_port, 1'b0);
+      wait_quiet("toggled stream");
+      $display("[%0d] %0d flits delivered, %0d timed against their freed credit", cycle, sent,
+               turn_checked);
+    end
+    if (turn_checked == 0) fail("no flit was timed against a freed credit");
+  endtask
+
+  // Fill one input VC to four flits, then drain it one credit at a time
+  task automatic test_vc_fill();
+    cld_endpoint_t via[NumPorts];
+    int out_port;
+    int id;
+    int sent;
+    longint out_before;
+    longint total_before;
+    int steps;
+    load_tables(0);
+    plan_routes(via);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    steps = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!present[p]) continue;
+      for (int v = 0; v < NumVcs; v++) begin
+        out_port = other_port(p, p, v + p);
+        hold_port(out_port, 1'b1);
+        for (int w = 0; w < NumVcs; w++) released_at[out_port][w] = -1;
+        out_before = vc_flits[out_port][v];
+        sent = 0;
+        while (sent < 3 * VcDepth + 12) begin
+          id = send_packet(p, cld_vc_t'(v), via[out_port], 1 + pick(5));
+          sent += packets[id].length;
+        end
+        run_cycles(40);
+
+        // Check the buffer holds exactly four flits and no credit went back early
+        if (in_fifo[p][v].size() != VcDepth || send_credit[p][v] != 0)
+          fail($sformatf(
+               "input %0d VC %0d holds %0d flits with %0d credits upstream, expected %0d and 0",
+               p,
+               v,
+               in_fifo[p][v].size(),
+               send_credit[p][v],
+               VcDepth
+               ));
+        if (keeps_vc(
+                cld_vc_t'(v)
+            ) && (vc_flits[out_port][v] != out_before + VcDepth ||
+                  outstanding[out_port][v] != VcDepth))
+          fail($sformatf(
+               "output %0d VC %0d sent %0d flits on four credits",
+               out_port,
+               v,
+               vc_flits[out_port][v] - out_before
+               ));
+        $display("[%0d] input %0d VC %0d full behind output %0d, drain one flit per credit", cycle,
+                 p, v, out_port);
+
+        // Drain one flit per freed credit, at random spacing
+        if (keeps_vc(cld_vc_t'(v))) begin
+          turn_check[out_port][v] = 1'b1;
+          for (int step = 0; step < 12; step++) begin
+            out_before   = vc_flits[out_port][v];
+            total_before = port_flits[out_port];
+            free_credit(out_port, cld_vc_t'(v));
+            run_cycles(CreditTurn + 1);
+            if (vc_flits[out_port][v] != out_before + 1 || port_flits[out_port] != total_before + 1)
+              fail($sformatf(
+                   "one freed credit on output %0d VC %0d let %0d flits out",
+                   out_port,
+                   v,
+                   port_flits[out_port] - total_before
+                   ));
+            run_cycles(pick(4));
+            if (in_fifo[p][v].size() != VcDepth || send_credit[p][v] != 0)
+              fail($sformatf(
+                   "input %0d VC %0d not refilled to %0d flits after step %0d (%0d held, %0d credits)",
+                   p,
+                   v,
+                   VcDepth,
+                   step,
+                   in_fifo[p][v].size(),
+                   send_credit[p][v]
+                   ));
+            steps++;
+          end
+          turn_check[out_port][v] = 1'b0;
+        end
+        hold_port(out_port, 1'b0);
+        wait_quiet("VC drain");
+      end
+    end
+    $display("[%0d] %0d single-credit drain steps checked", cycle, steps);
+  endtask
+
+  // Start packets on every VC of every port in the same cycle
+  task automatic test_all_vcs(int rounds);
+    longint start;
+    bit held;
+    load_tables(0);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    for (int round = 0; round < rounds; round++) begin
+      held  = round % 2 == 1;
+      start = cycle + 2;
+      if (held) for (int p = 0; p < NumPorts; p++) hold_port(p, 1'b1);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!present[p]) continue;
+        for (int v = 0; v < NumVcs; v++) begin
+          void'(send_packet(p, cld_vc_t'(v), pick_destination(p, cld_vc_t'(v), 1'b0), 1 + pick(4),
+                            start));
+        end
+      end
+      if (held) begin
+        run_cycles(30);
+        for (int p = 0; p < NumPorts; p++) hold_port(p, 1'b0);
+      end
+      wait_quiet("all VCs at once");
+      if (round % 10 == 0)
+        $display("[%0d] round %0d: %0d packets delivered", cycle, round, done_count);
+      if (round % 10 == 1)
+        $display(
+            "[%0d] round %0d: outputs held then freed together, %0d packets delivered",
+            cycle,
+            round,
+            done_count
+        );
+    end
+  endtask
+
+  // Let body flits arrive while their head waits for its output VC or for the switch
+  task automatic test_body_wait();
+    cld_endpoint_t via[NumPorts];
+    int in_port;
+    int other;
+    int out_port;
+    int holder;
+    int id;
+    int cases;
+    cld_vc_t vcs[4] = '{VcReqEscape, VcReqExpress, VcRspEscape, VcRspExpress};
+    load_tables(0);
+    plan_routes(via);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    cases = 0;
+    foreach (vcs[i]) begin
+      in_port = other_port(-1, -1, i);
+      other = other_port(in_port, in_port, i);
+      out_port = other_port(in_port, other, i);
+      $display("[%0d] VC %0d: head from input %0d waits for output %0d held by input %0d", cycle,
+               vcs[i], in_port, out_port, other);
+      for (int offset = -8; offset <= 2; offset++) begin
+        for (int body_delay = 1; body_delay <= 3; body_delay++) begin
+          holder = send_packet(other, vcs[i], via[out_port], 6, cycle + 2);
+          packets[holder].gap = 2;
+          id = send_packet(in_port, vcs[i], via[out_port], 5, cycle + 12 + offset);
+          packets[id].body_at = packets[id].ready_at + body_delay;
+          wait_quiet("body behind a waiting head");
+          if (packets[id].head_out > max_cycle(
+                  packets[id].head_in, packets[holder].tail_out
+              ) + HopLatency)
+            fail($sformatf(
+                 "head sent at %0d behind a tail that left at %0d waited until %0d",
+                 packets[id].head_in,
+                 packets[holder].tail_out,
+                 packets[id].head_out
+                 ));
+          cases++;
+        end
+      end
+    end
+
+    // Make a best-effort head wait for the switch behind an express stream
+    for (int c = 0; c < 2; c++) begin
+      in_port = other_port(-1, -1, c);
+      other = other_port(in_port, in_port, c);
+      out_port = other_port(in_port, other, c);
+      $display("[%0d] class %0d: best-effort packet from input %0d against express from input %0d",
+               cycle, c, in_port, other);
+      for (int offset = 0; offset < 8; offset++) begin
+        for (int k = 0; k < 12; k++)
+        void'(send_packet(other, class_vc(c == 1, 2), via[out_port], 1 + k % 2, cycle + 2));
+        id = send_packet(in_port, class_vc(c == 1, 0), via[out_port], 5, cycle + 4 + offset);
+        packets[id].body_at = packets[id].ready_at + 1 + offset % 3;
+        wait_quiet("best-effort behind express");
+        cases++;
+      end
+    end
+    $display("[%0d] %0d waiting-head cases checked", cycle, cases);
+  endtask
+
+  // Send a head on a VC in the cycle that VC's previous tail leaves the buffer
+  task automatic test_head_after_tail();
+    cld_endpoint_t via[NumPorts];
+    int in_port;
+    int other;
+    int first_out;
+    int second_out;
+    int first;
+    int second;
+    int cases;
+    cld_vc_t wait_vc;
+    longint start;
+    longint expected;
+    load_tables(0);
+    plan_routes(via);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    cases = 0;
+    for (int v = 0; v < NumVcs; v++) begin
+      in_port = other_port(-1, -1, v);
+      other = other_port(in_port, in_port, v);
+      first_out = other_port(in_port, other, v);
+      second_out = other_port(in_port, first_out, v + 1);
+      wait_vc = keeps_vc(cld_vc_t'(v)) ? cld_vc_t'(v) : class_vc(rsp_class(cld_vc_t'(v)), 0);
+      $display("[%0d] VC %0d on input %0d: tail blocked at output %0d, next head to output %0d",
+               cycle, v, in_port, first_out, second_out);
+      for (int offset = -3; offset <= 5; offset++) begin
+
+        // Use up the credits of the first output, then park a packet in front
+        hold_port(first_out, 1'b1);
+        for (int k = 0; k < 3; k++)
+        first = send_packet(other, class_vc(rsp_class(cld_vc_t'(v)), k), via[first_out], VcDepth);
+        wait_sent(first);
+        run_cycles(8);
+        first = send_packet(in_port, cld_vc_t'(v), via[first_out], 2);
+        wait_sent(first);
+        run_cycles(6);
+
+        // Free its credits and send the next head at an offset from the release
+        start  = cycle + 2;
+        second = send_packet(in_port, cld_vc_t'(v), via[second_out], 2, start + offset);
+        wait_until(start - 1);
+        allowance[first_out][wait_vc] = 2;
+        run_cycles(20);
+        expected = max_cycle(packets[second].head_in + HopLatency, packets[first].tail_out + 1);
+        if (!packets[first].done || packets[second].head_out != expected)
+          fail($sformatf(
+               "VC %0d head sent at %0d left at %0d, tail before it left at %0d, expected %0d",
+               v,
+               packets[second].head_in,
+               packets[second].head_out,
+               packets[first].tail_out,
+               expected
+               ));
+        hold_port(first_out, 1'b0);
+        wait_quiet("head after tail");
+        cases++;
+      end
+    end
+    $display("[%0d] %0d head-after-tail cases checked", cycle, cases);
+  endtask
+
+  // Saturate every output with best-effort packets and time express flits through them
+  task automatic test_express_load(int rounds);
+    int first_port;
+    int second_port;
+    cld_endpoint_t first_dst;
+    cld_endpoint_t second_dst;
+    logic [NumPorts-1:0] first_exit;
+    longint start;
+    int starved;
+    int port;
+    longint flits_before[NumPorts];
+    longint busy;
+    cld_vc_t vc;
+    load_tables(0);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    exact_latency[VcReqExpress] = 1'b1;
+    exact_latency[VcRspExpress] = 1'b1;
+    starved = 0;
+    for (int i = 0; i < 60 * present_count(); i++) begin
+      do port = pick(NumPorts); while (!present[port]);
+      vc = cld_vc_t'(pick(2) + 3 * pick(2));
+      void'(send_packet(port, vc, pick_destination(port, vc, 1'b0), 1 + pick(5)));
+    end
+    run_cycles(60);
+    start = cycle + 2;
+    for (int p = 0; p < NumPorts; p++) flits_before[p] = port_flits[p];
+    timed_heads = 0;
+    $display("[%0d] %0d rounds of two express flits under best-effort load", cycle, rounds);
+    for (int round = 0; round < rounds; round++) begin
+      first_port = other_port(-1, -1, pick(NumPorts));
+      second_port = other_port(first_port, first_port, pick(NumPorts));
+      vc = cld_vc_t'(2 + 3 * pick(2));
+      first_dst = pick_destination(first_port, vc, 1'b0);
+      first_exit = exits_here(first_dst, vc);
+      second_dst = pick_destination(second_port, vc ^ 3'd7, 1'b0);
+      for (
+          int attempt = 0;
+          attempt < 20 && (exits_here(second_dst, vc ^ 3'd7) & first_exit) != 0;
+          attempt++
+      )
+      second_dst = pick_destination(second_port, vc ^ 3'd7, 1'b0);
+      void'(send_packet(first_port, vc, first_dst, 1, start + 4 * round));
+      if ((exits_here(second_dst, vc ^ 3'd7) & first_exit) == 0)
+        void'(send_packet(second_port, vc ^ 3'd7, second_dst, 1, start + 4 * round));
+
+      // Keep the best-effort queues full
+      if (round % 4 == 0) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!present[p] || pending[p].size() > 30) continue;
+          for (int k = 0; k < 8; k++) begin
+            vc = cld_vc_t'(pick(2) + 3 * pick(2));
+            void'(send_packet(p, vc, pick_destination(p, vc, 1'b0), 1 + pick(5)));
+          end
+        end
+      end
+      wait_until(start + 4 * round);
+      for (int p = 0; p < NumPorts; p++) if (present[p] && pending[p].size() == 0) starved++;
+      if (round % 100 == 99)
+        $display("[%0d] %0d rounds, %0d packets delivered", cycle, round + 1, done_count);
+    end
+    busy = 0;
+    for (int p = 0; p < NumPorts; p++) busy += port_flits[p] - flits_before[p];
+    busy = busy * 1000 / ((cycle - start) * present_count());
+    wait_quiet("express under full load");
+    $display("[%0d] %0d express heads timed at %0d cycles, output links busy %0d per 1000 cycles",
+             cycle, timed_heads, HopLatency, busy);
+    if (starved > 0) fail($sformatf("best-effort queues ran dry %0d times", starved));
+  endtask
+
+  // Every flit of short packets at zero load, back to back or spaced out
+  task automatic test_zero_load_flits();
+    cld_endpoint_t dst;
+    int id;
+    int count;
+    load_tables(0);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    exact_flit_latency = 1'b1;
+    for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b1;
+    count = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!present[p]) continue;
+      $display("[%0d] packets of 1 to %0d flits from input %0d, every flit timed", cycle, VcDepth,
+               p);
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int i = 0; i < 6; i++) begin
+          dst = pick_destination(p, cld_vc_t'(v), 1'b0);
+          id = send_packet(p, cld_vc_t'(v), dst, 1 + (i + v) % VcDepth, cycle + 2);
+          packets[id].gap = 1 + i % 3;
+          wait_quiet("zero-load flits");
+          count++;
+        end
+      end
+    end
+    exact_flit_latency = 1'b0;
+    $display("[%0d] %0d packets checked at %0d cycles per flit", cycle, count, HopLatency);
+  endtask
+
+  // Reset with buffers full and flits in flight, then send in the first cycle after it
+  task automatic test_reset_traffic(int rounds);
+    int port;
+    int id;
+    int first_port;
+    int sinks;
+    cld_vc_t vc;
+    cld_endpoint_t dst;
+    for (int round = 0; round < rounds; round++) begin
+      load_tables(0);
+      extra_delay_percent = 0;
+      send_rate = 1000;
+      $display("[%0d] round %0d: traffic%s, then reset", cycle, round,
+               round % 2 == 1 ? " with outputs held" : "");
+      for (int i = 0; i < 200; i++) begin
+        do port = pick(NumPorts); while (!present[port]);
+        vc = cld_vc_t'(pick(NumVcs));
+        void'(send_packet(port, vc, pick_destination(port, vc, 1'b0), 1 + pick(5)));
+      end
+      if (round % 2 == 1) for (int p = 0; p < NumPorts; p++) hold_port(p, chance(60));
+      run_cycles(40 + pick(80));
+      apply_reset(2 + pick(3));
+      for (int p = 0; p < NumPorts; p++) hold_port(p, 1'b0);
+
+      // Queue flits for the first cycle after reset, addressed to this node
+      first_port = -1;
+      sinks = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!present[p]) continue;
+        if (p == PortLocal) begin
+          dst = endpoint((int'(node_id) + 1) % int'(MaxNodes), PortLocal);
+          for (int d = 0; d < NumDirs; d++) if (is_ejection(d)) dst = endpoint(node_id, d);
+        end else begin
+          dst = endpoint(node_id, PortLocal);
+        end
+        if (first_port >= 0 && round % 3 == 0) continue;
+        if (first_port < 0 && p != PortLocal) first_port = p;
+        for (int v = 0; v < NumVcs; v++) begin
+          id = send_packet(p, cld_vc_t'((v + round) % NumVcs), dst, VcDepth, cycle);
+          sinks += packets[id].sink;
+        end
+      end
+      exact_flit_latency = round % 3 == 0;
+      exact_report = 1'b1;
+      release_reset();
+      $display("[%0d] reset released, %s flits to this node at once", cycle,
+               round % 3 == 0 ? "one port sends" : "every port sends");
+      wait_quiet("first flits after reset");
+      exact_flit_latency = 1'b0;
+      exact_report = 1'b0;
+      $display("[%0d] %0d delivered and %0d sunk after the reset", cycle, done_count, sunk_count);
+    end
+    load_tables(0);
+    $display("[%0d] random traffic after the resets", cycle);
+    for (int i = 0; i < 400; i++) begin
+      do port = pick(NumPorts); while (!present[port]);
+      vc = cld_vc_t'(pick(NumVcs));
+      void'(send_packet(port, vc, pick_destination(port, vc, 1'b0), 1 + pick(5)));
+    end
+    wait_quiet("traffic after reset");
+  endtask
+
+
   // Main sequence
 
   initial begin
@@ -1573,12 +2348,16 @@ module cld_router_tb;
     last_own_write = -10;
     check_lowest_port = 1'b0;
     exact_report = 1'b0;
+    exact_flit_latency = 1'b0;
+    turn_checked = 0;
+    timed_heads = 0;
     reset_released_at = 0;
     for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       port_flits[p] = 0;
       for (int v = 0; v < NumVcs; v++) begin
         hold[p][v] = 1'b0;
+        turn_check[p][v] = 1'b0;
         vc_flits[p][v] = 0;
       end
     end
@@ -1593,6 +2372,7 @@ module cld_router_tb;
     if (!$value$plusargs("delay=%d", extra_delay_max)) extra_delay_max = 12;
     if (!$value$plusargs("delay_percent=%d", extra_delay_percent)) extra_delay_percent = 30;
     if (!$value$plusargs("patience=%d", value)) value = 4;
+    if (!$value$plusargs("throttle=%d", throttle)) throttle = 0;
     rng = 32'h1234_5678 ^ (seed * 32'h0101_0f0f);
     if (rng == 0) rng = 1;
     patience = PatienceWidth'(value);
@@ -1630,6 +2410,27 @@ module cld_router_tb;
       "patience_held": test_adaptive_reuse(1'b1, value);
       "unroutable": test_unroutable();
       "reset": test_reset();
+      "bypass": test_bypass();
+      "credit_toggle": begin
+        if (!$value$plusargs("flits=%d", count)) count = 120;
+        test_credit_toggle(count);
+      end
+      "vc_fill": test_vc_fill();
+      "all_vcs": begin
+        if (!$value$plusargs("rounds=%d", count)) count = 60;
+        test_all_vcs(count);
+      end
+      "body_wait": test_body_wait();
+      "head_after_tail": test_head_after_tail();
+      "express_load": begin
+        if (!$value$plusargs("rounds=%d", count)) count = 500;
+        test_express_load(count);
+      end
+      "zero_load_flits": test_zero_load_flits();
+      "reset_traffic": begin
+        if (!$value$plusargs("rounds=%d", count)) count = 6;
+        test_reset_traffic(count);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
