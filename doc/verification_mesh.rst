@@ -324,6 +324,80 @@ loaded.
      - off
      - print every flit and credit at the endpoints
 
+Router testbench
+----------------
+
+One ``cld_router`` is also tested alone in ``cld_router_tb``, which places it
+at a node of the default configuration given by ``+node``. The testbench is
+the upstream sender of every input link and the downstream receiver of every
+output link, and it keeps its own copy of the router's table and of each
+neighbour's copy. Every test checks, on every flit and credit, that:
+
+- every flit leaves exactly once, in order, with its payload and head and tail
+  marks intact, and no head enters an output VC that holds an open packet;
+- each head leaves on a port and VC kind that its table entry allows and
+  carries the next router's route;
+- no output VC gets a fifth flit without a credit;
+- each input returns exactly one credit per flit, in the cycle before that
+  flit is on the output link, or at any time for a flit of a sunk packet.
+
+You run the list with ``make test TESTBENCHES=router`` and one test with
+``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
+
+.. list-table:: Router buffer and bypass tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``bypass``, ``bypass_access_point``
+     - A flit arrives at an empty VC with its output VC free, with no output
+       credit until a credit is freed from two cycles before to three cycles
+       after it arrives, and while another input holds the output VC. It must
+       leave three cycles after it arrives, or three cycles after the freed
+       credit is driven, whichever is later. Behind a held VC it leaves no
+       later than three cycles after the holder's tail.
+   * - ``zero_load_flits``, ``zero_load_flits_edge``
+     - Every flit of packets of one to four flits, sent back to back or one
+       every two or three cycles, takes exactly three cycles at zero load.
+   * - ``credit_toggle``, ``credit_toggle_access_point``
+     - One input VC streams into an output whose credits are freed one at a
+       time, only when the router has none left, so its count toggles between
+       zero and one. Each flit that waited must leave exactly three cycles
+       after its credit is driven.
+   * - ``vc_fill``, ``vc_fill_edge``
+     - With the output's credits held, an input VC fills to exactly four flits
+       and returns no credit. It is then drained one freed credit at a time,
+       and each credit must let exactly one flit out while the sender refills
+       the buffer.
+   * - ``all_vcs``, ``all_vcs_access_point``
+     - Packets start on all six VCs of every port in the same cycle. In every
+       second round all outputs are held for 30 cycles and then freed
+       together.
+   * - ``body_wait``
+     - A head waits for an output VC held by a slow packet while its body
+       flits arrive, at eleven offsets and three body delays. A best-effort
+       packet also waits for the switch behind an express stream.
+   * - ``head_after_tail``, ``head_after_tail_access_point``
+     - A two-flit packet waits in a VC for credits, and the next head on the
+       same VC arrives from three cycles before to five cycles after the tail
+       leaves. The head must leave one cycle after that tail, or three cycles
+       after it arrives, whichever is later.
+   * - ``express_load``, ``express_load_access_point``
+     - Every input is kept backlogged with best-effort packets while two
+       express flits to different outputs enter every four cycles. Every
+       express head must take exactly three cycles.
+   * - ``reset_traffic``, ``reset_traffic_access_point``
+     - Reset in the middle of traffic, in half the rounds with outputs held
+       so that buffers are full. Flits on every VC reach the router in the
+       first cycle after reset, on one port with every flit timed or on every
+       port at once.
+   * - ``random_throttle``, ``random_throttle_access_point``,
+       ``random_throttle_edge``, ``random_throttle_broken``
+     - Random traffic at full rate while every output VC's credits are held
+       and freed at random. The last also sinks packets with broken table
+       entries.
+
 Results
 -------
 
