@@ -363,8 +363,12 @@ You run the list with ``make test TESTBENCHES=router`` and one test with
    * - ``credit_toggle``, ``credit_toggle_access_point``
      - One input VC streams into an output whose credits are freed one at a
        time, only when the router has none left, so its count toggles between
-       zero and one. Each flit that waited must leave exactly three cycles
-       after its credit is driven.
+       zero and one. Then four flits arrive back to back at an empty VC of an
+       output with no credit left, while four credits are freed one at a time
+       from two cycles before the burst to five cycles into it. Each flit on
+       the held output must leave three cycles after it arrives, three cycles
+       after its credit is driven, or one cycle after the flit before it,
+       whichever is latest.
    * - ``vc_fill``, ``vc_fill_edge``
      - With the output's credits held, an input VC fills to exactly four flits
        and returns no credit. It is then drained one freed credit at a time,
@@ -393,10 +397,11 @@ You run the list with ``make test TESTBENCHES=router`` and one test with
        first cycle after reset, on one port with every flit timed or on every
        port at once.
    * - ``random_throttle``, ``random_throttle_access_point``,
-       ``random_throttle_edge``, ``random_throttle_broken``
+       ``random_throttle_edge``, ``random_throttle_broken``,
+       ``random_throttle_express``, ``random_throttle_noise``
      - Random traffic at full rate while every output VC's credits are held
-       and freed at random. The last also sinks packets with broken table
-       entries.
+       and freed at random. The variants add sunk packets with broken table
+       entries, only escape and express VCs, and noise on absent ports.
 
 Results
 -------

@@ -134,6 +134,8 @@ module cld_router_tb;
   longint released_at[NumPorts][NumVcs];
   int throttle;
   bit turn_check[NumPorts][NumVcs];
+  longint freed[NumPorts][NumVcs][$];
+  longint last_out[NumPorts][NumVcs];
   int turn_checked;
   int timed_heads;
 
@@ -325,9 +327,11 @@ module cld_router_tb;
       leaving_at[p] = -1;
       for (int v = 0; v < NumVcs; v++) begin
         in_fifo[p][v].delete();
-        next_send[p][v] = 0;
-        allowance[p][v] = 0;
+        next_send[p][v]   = 0;
+        allowance[p][v]   = 0;
         released_at[p][v] = -1;
+        freed[p][v].delete();
+        last_out[p][v] = -1;
         current[p][v] = -1;
         next_flit[p][v] = 0;
         send_credit[p][v] = VcDepth;
@@ -503,6 +507,7 @@ module cld_router_tb;
     int index;
     int extra;
     int source;
+    longint expected;
     if (!present[port]) fail($sformatf("flit on absent output %0d", port));
     if (flit.vc >= NumVcs) begin
       fail($sformatf("output %0d sends on VC %0d", port, flit.vc));
@@ -570,11 +575,12 @@ module cld_router_tb;
            source
            ));
     end else begin
-      // Check a flit that waited for a held credit leaves one credit turn after it
-      if (turn_check[port][flit.vc] && released_at[port][flit.vc] >= 0) begin
-        if (now != max_cycle(
-                leaving[source].sent + HopLatency, released_at[port][flit.vc] + CreditTurn
-            ))
+      // Check a flit on a held output leaves one credit turn after its freed credit
+      if (turn_check[port][flit.vc] && freed[port][flit.vc].size() > 0) begin
+        expected =
+            max_cycle(leaving[source].sent + HopLatency, freed[port][flit.vc][0] + CreditTurn);
+        expected = max_cycle(expected, last_out[port][flit.vc] + 1);
+        if (now != expected)
           fail($sformatf(
                "packet %0d flit %0d left output %0d VC %0d at %0d, sent at %0d, credit freed at %0d",
                id,
@@ -583,9 +589,9 @@ module cld_router_tb;
                flit.vc,
                now,
                leaving[source].sent,
-               released_at[port][flit.vc]
+               freed[port][flit.vc][0]
                ));
-        released_at[port][flit.vc] = -1;
+        void'(freed[port][flit.vc].pop_front());
         turn_checked++;
       end
 
@@ -612,6 +618,7 @@ module cld_router_tb;
     if (flit.head) check_head(port, flit, id, now);
 
     // Advance the packet
+    last_out[port][flit.vc] = now;
     packets[id].flits_out++;
     if (flit.tail) begin
       packets[id].done = 1'b1;
@@ -807,7 +814,10 @@ module cld_router_tb;
             (!hold[p][credit_queue[p][i].vc] || allowance[p][credit_queue[p][i].vc] > 0)) begin
           credit.valid = 1'b1;
           credit.vc = credit_queue[p][i].vc;
-          if (hold[p][credit.vc]) allowance[p][credit.vc]--;
+          if (hold[p][credit.vc]) begin
+            allowance[p][credit.vc]--;
+            freed[p][credit.vc].push_back(now);
+          end
           released_at[p][credit.vc] = now;
           credit_queue[p].delete(i);
           outstanding[p][credit.vc]--;
@@ -1699,6 +1709,7 @@ module cld_router_tb;
     for (int v = 0; v < NumVcs; v++) begin
       hold[port][v] = value;
       allowance[port][v] = 0;
+      freed[port][v].delete();
     end
   endtask
 
@@ -1866,7 +1877,10 @@ module cld_router_tb;
     int sent;
     int id;
     int wait_cycles[NumVcs];
+    int other;
+    int filler;
     longint start;
+    longint free_at;
     load_tables(0);
     plan_routes(via);
     extra_delay_percent = 0;
@@ -1915,6 +1929,43 @@ module cld_router_tb;
       wait_quiet("toggled stream");
       $display("[%0d] %0d flits delivered, %0d timed against their freed credit", cycle, sent,
                turn_checked);
+
+      // Burst four flits into an empty VC while single credits come back among them
+      if (!keeps_vc(cld_vc_t'(v))) continue;
+      other = other_port(in_port, out_port, v);
+      $display("[%0d] VC %0d: bursts from input %0d into output %0d with no credit left", cycle, v,
+               in_port, out_port);
+      for (int offset = -2; offset <= 5; offset++) begin
+        for (int pattern = 0; pattern < 3; pattern++) begin
+          hold_port(out_port, 1'b1);
+          filler = send_packet(other, cld_vc_t'(v), via[out_port], VcDepth);
+          wait_sent(filler);
+          run_cycles(8);
+          hold_port(out_port, 1'b1);
+          turn_check[out_port][v] = 1'b1;
+          start = cycle + 4;
+          id = send_packet(in_port, cld_vc_t'(v), via[out_port], VcDepth, start);
+          free_at = start + offset;
+          for (int k = 0; k < VcDepth; k++) begin
+            wait_until(free_at - 1);
+            allowance[out_port][v] = 1;
+            free_at += (pattern == 0) ? 1 : (pattern == 1) ? 2 + k % 2 : 1 + pick(4);
+          end
+          run_cycles(12);
+          if (!packets[id].done || freed[out_port][v].size() != 0)
+            fail($sformatf(
+                 "burst on VC %0d with credits freed from offset %0d: packet %s, %0d credits unused",
+                 v,
+                 offset,
+                 packets[id].done ? "done" : "not done",
+                 freed[out_port][v].size()
+                 ));
+          turn_check[out_port][v] = 1'b0;
+          hold_port(out_port, 1'b0);
+          wait_quiet("burst on a toggling credit");
+        end
+      end
+      $display("[%0d] %0d flits timed against their freed credit", cycle, turn_checked);
     end
     if (turn_checked == 0) fail("no flit was timed against a freed credit");
   endtask
