@@ -133,3 +133,13 @@ Weaknesses
   that it happened. The router's sinking of a head with a wrong destination
   port cannot be reached from the stream ports, because the transmit check
   drops such frames first, and is covered by ``router/unroutable``.
+- The router buffer and bypass tests (``router/bypass``,
+  ``router/credit_toggle``, ``router/vc_fill``, ``router/head_after_tail``
+  and the others listed in :doc:`verification_mesh`) judge the input buffers
+  from the ports only. That each buffer case was reached (a flit that
+  bypasses, a write and a read of one VC in the same cycle, a full buffer
+  read and refilled) follows from the stimulus and the exact timing checks,
+  and no cover point counts it, because the coverage target does not exist
+  yet. These tests have not been run against planted faults.
+- The router testbench never sends a flit with VC 6 or 7 on a present port.
+  The router specification does not say what the router does with one.
