@@ -384,9 +384,10 @@ You run the list with ``make test TESTBENCHES=router`` and one test with
        packet also waits for the switch behind an express stream.
    * - ``head_after_tail``, ``head_after_tail_access_point``
      - A two-flit packet waits in a VC for credits, and the next head on the
-       same VC arrives from three cycles before to five cycles after the tail
-       leaves. The head must leave one cycle after that tail, or three cycles
-       after it arrives, whichever is later.
+       same VC reaches the input register from four cycles before to four
+       cycles after the cycle in which that tail leaves the buffer. The head
+       must leave one cycle after that tail, or three cycles after it arrives,
+       whichever is later.
    * - ``express_load``, ``express_load_access_point``
      - Every input is kept backlogged with best-effort packets while two
        express flits to different outputs enter every four cycles. Every

@@ -1822,6 +1822,10 @@ module cld_router_tb;
           run_cycles(12);
           expected = max_cycle(packets[id].head_in + HopLatency,
                                released_at[out_port][wait_vc] + CreditTurn);
+
+          // An adaptive head at an ejection port waits out its patience before escape
+          if (!keeps_vc(cld_vc_t'(v)) && is_ejection(out_port))
+            expected = max_cycle(expected, packets[id].head_in + HopLatency + patience);
           if (packets[id].head_out != expected)
             fail($sformatf(
                  "input %0d VC %0d flit sent at %0d, credit freed at %0d, left at %0d, expected %0d",
@@ -2193,7 +2197,7 @@ module cld_router_tb;
         run_cycles(6);
 
         // Free its credits and send the next head at an offset from the release
-        start  = cycle + 2;
+        start  = cycle + 6;
         second = send_packet(in_port, cld_vc_t'(v), via[second_out], 2, start + offset);
         wait_until(start - 1);
         allowance[first_out][wait_vc] = 2;
