@@ -138,6 +138,7 @@ module cld_router_tb;
   longint last_out[NumPorts][NumVcs];
   int turn_checked;
   int timed_heads;
+  logic idle_before;
 
   int outstanding[NumPorts][NumVcs];
   longint empty_since[NumPorts][NumVcs];
@@ -681,6 +682,24 @@ module cld_router_tb;
     // Check output flits and route errors
     for (int p = 0; p < NumPorts; p++) if (out_flit[p].valid) check_flit(p, out_flit[p], now);
     if (route_err.valid) check_route_err(now);
+
+    // Check idle stayed low while an output VC held a packet whose tail is still to come
+    if (idle_before === 1'b1 && now - reset_released_at >= 5) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (open_packet[p][v] >= 0 && packets[open_packet[p][v]].head_out <= now - 2)
+            fail_once("idle open", $sformatf(
+                      "idle_o was high while output %0d VC %0d held packet %0d, head out at %0d",
+                      p,
+                      v,
+                      open_packet[p][v],
+                      packets[open_packet[p][v]].head_out
+                      ));
+        end
+      end
+    end
+
+    idle_before = idle;
 
     // Check every credit of the last cycle was followed by its flit
     for (int p = 0; p < NumPorts; p++) begin
