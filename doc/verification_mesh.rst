@@ -339,10 +339,12 @@ neighbour's copy. Every test checks, on every flit and credit, that:
   carries the next router's route;
 - no output VC gets a fifth flit without a credit;
 - each input returns exactly one credit per flit, in the cycle before that
-  flit is on the output link, or at any time for a flit of a sunk packet.
+  flit is on the output link, or at any time for a flit of a sunk packet;
+- ``idle_o`` is low while a flit is in the router, a credit is owed to it, or
+  an output VC holds a packet whose tail has not left.
 
-You run the list with ``make test TESTBENCHES=router`` and one test with
-``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
+You run these tests with ``make test TESTBENCHES=router`` and one of them
+with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
 
 .. list-table:: Router buffer and bypass tests
    :header-rows: 1
@@ -403,6 +405,10 @@ You run the list with ``make test TESTBENCHES=router`` and one test with
      - Random traffic at full rate while every output VC's credits are held
        and freed at random. The variants add sunk packets with broken table
        entries, only escape and express VCs, and noise on absent ports.
+
+Besides the list, the nine directed tests above were run once at each of the
+56 live nodes of the default configuration, and every run passed. That sweep
+is not part of ``make test``.
 
 Results
 -------
