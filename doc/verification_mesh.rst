@@ -361,7 +361,9 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
        later than three cycles after the holder's tail.
    * - ``zero_load_flits``, ``zero_load_flits_edge``
      - Every flit of packets of one to four flits, sent back to back or one
-       every two or three cycles, takes exactly three cycles at zero load.
+       every two or eight cycles, takes exactly three cycles at zero load. The
+       longest gap lets every credit return while the packet still holds its
+       output VC, when ``idle_o`` must stay low.
    * - ``credit_toggle``, ``credit_toggle_access_point``
      - One input VC streams into an output whose credits are freed one at a
        time, only when the router has none left, so its count toggles between

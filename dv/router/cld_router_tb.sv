@@ -2328,7 +2328,7 @@ module cld_router_tb;
         for (int i = 0; i < 6; i++) begin
           dst = pick_destination(p, cld_vc_t'(v), 1'b0);
           id = send_packet(p, cld_vc_t'(v), dst, 1 + (i + v) % VcDepth, cycle + 2);
-          packets[id].gap = 1 + i % 3;
+          packets[id].gap = (i % 3 == 2) ? 8 : 1 + i % 3;
           wait_quiet("zero-load flits");
           count++;
         end
