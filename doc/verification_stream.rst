@@ -65,7 +65,9 @@ the source. A frame that passes is cut into packets of eight tile beats or
 four access-point beats, and each packet takes the context's next sequence
 number. A packet whose receiver has no enabled context for the source, or
 whose sequence number lies outside the receive window, is refused and sets
-SSTATUS[1] at the receiver. Every other frame is queued on its flow in the
+SSTATUS[1] at the receiver. A refused packet returns its window credit
+to the sender as a delivered packet does, so the model predicts that every
+transmit context holds its whole window once traffic settles. Every other frame is queued on its flow in the
 form the receive port must show, after the width conversion of the
 specification.
 
@@ -213,11 +215,29 @@ in its 64 slots.
        ROUTE_ERR stays clear. A write that clears SSTATUS is refused until the
        network is drained.
    * - ``rx_refuse``
-     - A flow into one tile whose receive context is disabled, and a flow
-       into another tile whose expected sequence number is 128 ahead. Nothing
-       is delivered and SSTATUS[1] is set at each receiver. Refused packets
-       return no credit, so the network can no longer drain. It is reset, and
-       both flows then work.
+     - A tile sends two windows of packets to a tile whose receive context
+       for it is disabled, and an access point sends two windows and two
+       packets to a tile whose expected sequence number is 128 ahead. Every
+       beat must be taken within 3,000 cycles, because each refused packet
+       returns its credit, nothing is delivered, and SSTATUS[1] is set at
+       each receiver. A frame of the first flow is then cut by a tile reset,
+       so that its abort packet is refused as well. STATUS.DRAINED must read
+       1 within 100 reads after DRAIN is set, and the next sequence number of
+       the second flow must match the model. The first flow is repaired by
+       rewriting both contexts, and the second by moving only its receive
+       context to the sender's next sequence number, so its credits are
+       those returned for the refused packets. After SSTATUS is cleared,
+       each sender must place a whole window against a held receiver, and
+       every frame sent afterwards must arrive whole.
+   * - ``unroute_same_node``
+     - The tile and an access point of one node each send a one-beat frame
+       to a node under the region, with the access point's frame offered
+       from 8 network cycles before to 24 after the tile's, three times over
+       with the tile clock phase moved. After each pair UNROUTE must hold
+       one of the two records with its overflow bit set, and it is cleared.
+       SSTATUS[0] of both endpoints and IRQ_STATUS bit 1 must be set at the
+       end. The test prints how often each endpoint was logged and how close
+       the two accepted beats came.
    * - ``tile_reset``
      - Tile 5 is reset while it sends a 60-beat frame, first with its
        receiver held and packets buffered for it, then while it receives
@@ -274,8 +294,15 @@ Limits
 - The second line of defence of finding S6, a router that sinks a head with
   a wrong destination port, cannot be reached from the ports, because the
   transmit check drops such frames first. The router's own tests cover it.
-- The model does not follow window credits. A flow that loses credits shows
-  up as a stall and the watchdog ends the run.
+- The model follows window credits only where traffic has settled. It
+  counts a refused packet's credit as returned at once and a delivered
+  packet's credit at its frame's delivery, and it stops counting for a
+  context that a reset touched until the context is written again. A flow
+  that loses credits elsewhere shows up as a stall, and the watchdog ends the
+  run.
+- The UNROUTE sweep sets the offset at the ports. The tile report passes a
+  clock crossing first, so whether a pair met in one cycle at the log cannot
+  be seen, and the sweep relies on its range to include that cycle.
 - In ``window``, the buffering between the two ports is unknown, so only the
   difference between two window sizes is checked exactly.
 

@@ -25,6 +25,9 @@ typedef struct frame {
   int risky;
   int cut;
   int doomed;
+  int context;
+  int generation;
+  int owed;
   uint8_t data[CLD_STREAM_MAX_BEATS][CLD_STREAM_AP_BYTES];
   uint32_t keep[CLD_STREAM_MAX_BEATS];
   struct frame *next;
@@ -35,6 +38,9 @@ typedef struct {
   int express;
   int window;
   int seq;
+  int credits;
+  int untracked;
+  int generation;
 } tx_context_t;
 
 typedef struct {
@@ -78,6 +84,7 @@ static int route_valid[CLD_MAX_NODES][CLD_MAX_NODES];
 static int unroute_log;
 static int irq_unroute;
 static int serial_count;
+static int generation_count;
 static int errors;
 static int trace;
 static int delivered;
@@ -206,6 +213,9 @@ int cld_stream_tx_flow_write(int endpoint, int index, int value) {
   tx->express = (value >> 15) & 1;
   tx->window = window;
   tx->seq = 0;
+  tx->credits = window;
+  tx->untracked = 0;
+  tx->generation = ++generation_count;
   return 0;
 }
 
@@ -241,6 +251,24 @@ int cld_stream_tx_flow_read(int endpoint, int index) {
 int cld_stream_rx_flow_read(int endpoint, int index) {
   rx_context_t *rx = &endpoints[endpoint].rx[index];
   return rx->source | (rx->enable << 15) | (rx->expected << 16);
+}
+
+int cld_stream_tx_credits(int endpoint, int index) {
+  tx_context_t *tx;
+  if (endpoint < 0 || endpoint >= num_endpoints || index < 0 || index >= CLD_STREAM_FLOWS)
+    return -1;
+  tx = &endpoints[endpoint].tx[index];
+  return tx->window == 0 || tx->untracked ? -1 : tx->credits;
+}
+
+int cld_stream_windows_whole(void) {
+  for (int e = 0; e < num_endpoints; e++) {
+    for (int c = 0; c < CLD_STREAM_FLOWS; c++) {
+      tx_context_t *tx = &endpoints[e].tx[c];
+      if (tx->window != 0 && !tx->untracked && tx->credits != tx->window) return 0;
+    }
+  }
+  return 1;
 }
 
 int cld_stream_rx_window_read(int endpoint, int index) {
@@ -286,12 +314,12 @@ static int tdest_fault(int src, int tdest) {
   return 4;
 }
 
-static tx_context_t *tx_context(int src, int tdest) {
+static int tx_context_index(int src, int tdest) {
   for (int c = 0; c < CLD_STREAM_FLOWS; c++) {
     tx_context_t *tx = &endpoints[src].tx[c];
-    if (tx->window != 0 && tx->dest == tdest) return tx;
+    if (tx->window != 0 && tx->dest == tdest) return c;
   }
-  return NULL;
+  return -1;
 }
 
 static rx_context_t *rx_context(int dst, int source_code) {
@@ -305,6 +333,23 @@ static rx_context_t *rx_context(int dst, int source_code) {
 static void describe(char *text, size_t size, const frame_t *frame) {
   snprintf(text, size, "frame %d from endpoint %d to %03x (endpoint %d), %d beats of %d bytes",
            frame->serial, frame->src, frame->tdest, frame->dst, frame->beats, frame->bytes);
+}
+
+static void return_credits(const frame_t *frame) {
+  tx_context_t *tx;
+  if (frame->context < 0) return;
+  tx = &endpoints[frame->src].tx[frame->context];
+  if (tx->generation == frame->generation) tx->credits += frame->owed;
+}
+
+/* Stop tracking the credits of every context that sends from or to an endpoint */
+static void untrack(int endpoint) {
+  for (int s = 0; s < num_endpoints; s++) {
+    for (int c = 0; c < CLD_STREAM_FLOWS; c++) {
+      tx_context_t *tx = &endpoints[s].tx[c];
+      if (endpoint < 0 || s == endpoint || tx->dest == endpoints[endpoint].code) tx->untracked = 1;
+    }
+  }
 }
 
 /* Decide what becomes of a frame whose TLAST was accepted */
@@ -341,7 +386,9 @@ static int classify(frame_t *frame) {
     return CLD_STREAM_DISCARDED;
   }
 
-  tx = tx_context(frame->src, frame->tdest);
+  frame->context = tx_context_index(frame->src, frame->tdest);
+  tx = &endpoints[frame->src].tx[frame->context];
+  frame->generation = tx->generation;
   rx = rx_context(frame->dst, endpoints[frame->src].code);
   packet_count = frame->packets;
   for (int p = 0; p < packet_count; p++) {
@@ -356,6 +403,11 @@ static int classify(frame_t *frame) {
     }
     tx->seq = (tx->seq + 1) & SEQ_MASK;
   }
+
+  /* A refused packet still returns its window credit at once; the others
+     return theirs when the frame is delivered */
+  frame->owed = packet_count - refused;
+  tx->credits -= frame->owed;
   if (refused) endpoints[frame->dst].sstatus |= 2;
   if (refused == packet_count) {
     rejected++;
@@ -404,6 +456,7 @@ void cld_stream_reset_edge(int endpoint, int cut_tx, int drop_rx) {
   int first = endpoint < 0 ? 0 : endpoint;
   int last = endpoint < 0 ? num_endpoints - 1 : endpoint;
   mark_risky(endpoint);
+  untrack(endpoint);
   for (int e = first; e <= last; e++) {
     endpoint_t *ep = &endpoints[e];
     if (cut_tx && ep->sending) {
@@ -438,6 +491,7 @@ int cld_stream_tx_beat(int endpoint, int tdest, const svBitVecVal *data, int kee
   if (!frame) {
     frame = (frame_t *)calloc(1, sizeof(frame_t));
     frame->serial = serial_count++;
+    frame->context = -1;
     frame->src = endpoint;
     frame->tdest = tdest & 0x1ff;
     frame->dst = cld_stream_endpoint_of_code(frame->tdest);
@@ -574,6 +628,7 @@ static void match_frame(int endpoint) {
       pop(queue);
       delivered++;
       flow_packets[src][endpoint] += frame->packets;
+      return_credits(frame);
       if (trace) printf("stream model: %s delivered\n", name);
       free(frame);
       return;

@@ -44,6 +44,11 @@ int cld_stream_tx_flow_read(int endpoint, int index);
 int cld_stream_rx_flow_read(int endpoint, int index);
 int cld_stream_rx_window_read(int endpoint, int index);
 
+/* Window credits a transmit context holds once traffic has settled, -1 when a
+   reset made the count unknown; 1 when every tracked context holds its window */
+int cld_stream_tx_credits(int endpoint, int index);
+int cld_stream_windows_whole(void);
+
 /* Network reset: contexts, routes and logs return to their reset values */
 void cld_stream_clear(void);
 void cld_stream_hold(int on);

@@ -24,6 +24,7 @@ module cld_top_stream_tb;
   localparam logic [ApbAddrWidth-1:0] RegUnroute = 24'h00_0020;
   localparam int StallLimit = 20000;
   localparam int TileBytesPerCycle = 16;
+  localparam realtime NocPeriod = 2083;
 
   logic clk_noc;
   logic clk_tile;
@@ -244,6 +245,12 @@ module cld_top_stream_tb;
   // Topology
 
   `include "cld_model_dpi.svh"
+
+  import "DPI-C" function int cld_stream_tx_credits(
+    input int endpoint,
+    input int index
+  );
+  import "DPI-C" function int cld_stream_windows_whole();
 
   function automatic int endpoint_node(int endpoint);
     return cld_model_endpoint_node(endpoint);
@@ -1095,49 +1102,238 @@ module cld_top_stream_tb;
     reg_check(RegRouteErr, 32'h0, 32'h1, "ROUTE_ERR");
   endtask
 
-  // Packets refused at the receiver set SSTATUS[1]; only a network reset frees the sender
+  // Let a sender finish its frames, or end the test, because nothing after it could run
+  task automatic wait_sent(int source, int limit, string what);
+    for (int i = 0; i < limit && txs[source].busy(); i++) @(posedge clk_noc);
+    if (!txs[source].busy()) return;
+    report_error("test", $sformatf("%s: endpoint %0d still has beats to send after %0d cycles",
+                                   what, source, limit));
+    diagnose();
+    finish_test();
+  endtask
+
+  // Set DRAIN and wait a bounded number of reads for DRAINED, or end the test
+  task automatic drain_within(int reads, string what);
+    logic [RegWidth-1:0] data;
+    reg_write(RegCtrl, 32'h1);
+    for (int i = 0; i < reads; i++) begin
+      reg_read(RegStatus, data);
+      if (data[0]) begin
+        step($sformatf("DRAINED read 1 on read %0d", i + 1));
+        return;
+      end
+    end
+    report_error("test", $sformatf("%s: STATUS.DRAINED still 0 after %0d reads", what, reads));
+    diagnose();
+    finish_test();
+  endtask
+
+  // Refused packets return their credits, so the setting can be repaired under DRAIN
   task automatic test_rx_refuse();
     int receiver;
     int second;
     int disabled;
     int shifted;
+    int window;
+    int next_seq;
+    longint start_disabled;
+    longint start_shifted;
+    longint placed;
+    cld_frame long_frame;
     receiver = 4;
     second = 7;
     disabled = 1;
     shifted = NumTiles + 1;
-    connect(disabled, receiver, 8, 1'b0, 0, 1'b0);
-    connect(shifted, second, 8, 1'b0, 128);
+    window = 8;
+    connect(disabled, receiver, window, 1'b0, 0, 1'b0);
+    connect(shifted, second, window, 1'b0, 128);
     resume();
 
-    step("a source without an enabled receive context");
-    txs[disabled].send(make_frame(disabled, receiver, 4));
-    wait_delivered();
+    step("two windows of packets from a source without an enabled receive context");
+    for (int i = 0; i < 4; i++) txs[disabled].send(make_frame(disabled, receiver, 32));
+    wait_sent(disabled, 3000, "no receive context");
+
+    step("two windows and two packets with sequence numbers outside the receive window");
+    for (int i = 0; i < 6; i++) txs[shifted].send(make_frame(shifted, second, 12));
+    wait_sent(shifted, 3000, "outside the window");
     repeat (200) @(posedge clk_noc);
     reg_check(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h2, 32'h3, "SSTATUS");
-
-    step("a sequence number outside the receive window");
-    reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS");
-    txs[shifted].send(make_frame(shifted, second, 2));
-    wait_delivered();
-    repeat (200) @(posedge clk_noc);
     reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h2, 32'h3, "SSTATUS");
     if (rxs[receiver].beats_received != 0 || rxs[second].beats_received != 0)
       report_error("test", "a refused packet was delivered");
 
-    step("network reset, then both flows set up correctly");
-    network_reset(1'b1);
-    repeat (20) @(posedge clk_noc);
-    network_reset(1'b0);
-    bring_up();
-    connect(disabled, receiver, 8);
-    connect(shifted, second, 8);
+    step("a frame cut by a tile reset ends in an abort packet that is refused");
+    txs[disabled].gap_pct = 80;
+    long_frame = make_frame(disabled, receiver, 40);
+    txs[disabled].send(long_frame);
+    while (!(long_frame.started && txs[disabled].beat > 12) && !long_frame.done)
+      @(posedge clk_tile);
+    if (long_frame.done) report_error("test", "the long frame ended before the reset");
+    tile_reset(disabled, 1'b1);
+    repeat (30) @(posedge clk_tile);
+    tile_reset(disabled, 1'b0);
+    txs[disabled].gap_pct = 0;
+    repeat (200) @(posedge clk_noc);
+    if (cld_stream_tx_credits(shifted, 0) != window || !cld_stream_windows_whole())
+      report_error("model", $sformatf("%0d credits predicted for the refused flow",
+                                      cld_stream_tx_credits(shifted, 0)));
+
+    step("DRAIN with every refused packet credited");
+    drain_within(100, "after refused packets");
+    reg_check(stream_reg(shifted, int'(OffsetStreamTxFlow)), RegWidth'(
+              cld_stream_tx_flow_read(shifted, 0)), '1, "TX_FLOW of the refused flow");
+
+    // Keep the credits of the out-of-window flow and move only its receiver
+    step("repair both flows and clear SSTATUS");
+    next_seq = (cld_stream_tx_flow_read(shifted, 0) >> 24) & 8'hff;
+    write_rx_flow(second, 0, RegWidth'(endpoint_code(shifted)) | 32'h0000_8000 |
+                  (RegWidth'(next_seq) << 16));
+    write_tx_flow(disabled, 0, RegWidth'(endpoint_code(receiver)) | (RegWidth'(window) << 16));
+    write_rx_flow(receiver, 0, RegWidth'(endpoint_code(disabled)) | 32'h0000_8000);
+    reg_write(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h2);
+    cld_stream_sstatus_clear(receiver, 2);
+    reg_write(stream_reg(second, int'(OffsetStreamStatus)), 32'h2);
+    cld_stream_sstatus_clear(second, 2);
+    reg_check(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS after clear");
+    reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS after clear");
     resume();
-    for (int i = 0; i < 20; i++) begin
-      txs[disabled].send(make_frame(disabled, receiver, 1 + int'(rng.below(12))));
-      txs[shifted].send(make_frame(shifted, second, 1 + int'(rng.below(6))));
+
+    step("held receivers: each sender places a whole window");
+    start_disabled = txs[disabled].beats_done;
+    start_shifted = txs[shifted].beats_done;
+    rxs[receiver].hold = 1'b1;
+    rxs[second].hold = 1'b1;
+    for (int i = 0; i < window + 4; i++) begin
+      txs[disabled].send(make_frame(disabled, receiver, 8));
+      txs[shifted].send(make_frame(shifted, second, 4));
+    end
+    repeat (3000) @(posedge clk_tile);
+    placed = txs[disabled].beats_done - start_disabled;
+    step($sformatf("%0d packets placed on the rewritten flow, %0d on the kept flow", placed / 8,
+                   (txs[shifted].beats_done - start_shifted) / 4));
+    if (placed < 8 * window)
+      report_error("test", $sformatf("rewritten flow placed %0d beats, a window is %0d", placed,
+                                     8 * window));
+    placed = txs[shifted].beats_done - start_shifted;
+    if (placed < 4 * window)
+      report_error("test", $sformatf("kept flow placed %0d beats, a window is %0d", placed,
+                                     4 * window));
+
+    step("release the receivers, every frame delivered whole");
+    rxs[receiver].hold = 1'b0;
+    rxs[second].hold = 1'b0;
+    for (int i = 0; i < 10; i++) begin
+      txs[disabled].send(make_frame(disabled, receiver, 1 + int'(rng.below(30))));
+      txs[shifted].send(make_frame(shifted, second, 1 + int'(rng.below(15))));
     end
     wait_delivered();
+    drain();
+    check_sequences();
+    reg_check(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS at the end");
+    reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS at the end");
+    resume();
   endtask
+
+  // Offer a frame on the endpoint's own clock
+  task automatic launch(int endpoint, cld_frame frame);
+    if (endpoint < NumTiles) @(posedge clk_tile);
+    else @(posedge clk_noc);
+    txs[endpoint].send(frame);
+  endtask
+
+  // Two endpoints of one node discard frames for their TDEST at swept offsets
+  task automatic unroute_sweep(int first, int second, int lowest, int highest, int rounds);
+    int node;
+    int dead[$];
+    logic [8:0] dest[2];
+    logic [RegWidth-1:0] record[2];
+    logic [RegWidth-1:0] data;
+    int logged[2];
+    int gaps[2];
+    realtime accepted[2];
+    realtime delta;
+    realtime closest;
+    cld_frame frames[2];
+    node = endpoint_node(first);
+    for (int n = 0; n < NumNodes; n++) if (!node_live(CFG, n)) dead.push_back(n);
+    for (int k = 0; k < 2; k++) begin
+      dest[k] = 9'((4 << 6) | dead[k]);
+      record[k] = RegWidth'(node << 2) | (RegWidth'(dest[k][5:0]) << 8) |
+          (RegWidth'(dest[k][8:6]) << 14) | 32'h1;
+    end
+    gaps = '{txs[first].gap_pct, txs[second].gap_pct};
+    txs[first].gap_pct = 0;
+    txs[second].gap_pct = 0;
+    logged = '{0, 0};
+    closest = 1.0e9;
+    reg_write(RegUnroute, 32'h0);
+    cld_stream_unroute_clear();
+    step($sformatf("endpoints %0d and %0d of node %0d, offsets %0d to %0d network cycles", first,
+                   second, node, lowest, highest));
+
+    for (int round = 0; round < rounds; round++) begin
+      for (int offset = lowest; offset <= highest; offset++) begin
+        frames[0] = make_raw(first, dest[0], 1);
+        frames[1] = make_raw(second, dest[1], 1);
+
+        // Launch both, the second one offset network cycles after the first
+        repeat (round) @(posedge clk_tile);
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk_noc);
+            launch(first, frames[0]);
+            while (!frames[0].done) @(posedge clk_noc);
+            accepted[0] = $realtime;
+          end
+          begin
+            if (offset > 0) repeat (offset) @(posedge clk_noc);
+            launch(second, frames[1]);
+            while (!frames[1].done) @(posedge clk_noc);
+            accepted[1] = $realtime;
+          end
+        join
+        delta = accepted[1] - accepted[0];
+        if (delta < 0) delta = -delta;
+        if (delta < closest) closest = delta;
+
+        // Check the log, then clear it for the next pair
+        repeat (40) @(posedge clk_noc);
+        reg_read(RegUnroute, data);
+        if (data[1:0] != 2'b11 || (data[16:2] != record[0][16:2] &&
+                                    data[16:2] != record[1][16:2]))
+          report_error("test", $sformatf(
+                       "offset %0d round %0d: UNROUTE %08h, expected %08h or %08h with overflow",
+                       offset, round, data, record[0] | 32'h2, record[1] | 32'h2));
+        else if (data[16:2] == record[0][16:2]) logged[0]++;
+        else logged[1]++;
+        reg_write(RegUnroute, 32'h0);
+        cld_stream_unroute_clear();
+      end
+    end
+    step($sformatf("%0d pairs: endpoint %0d logged %0d times, endpoint %0d %0d times",
+                   rounds * (highest - lowest + 1), first, logged[0], second, logged[1]));
+    step($sformatf("closest accepted beats of a pair %0d network cycles apart",
+                   int'(closest / NocPeriod)));
+    reg_check(stream_reg(first, int'(OffsetStreamStatus)), 32'h1, 32'h1, "SSTATUS");
+    reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h1, 32'h1, "SSTATUS");
+    reg_check(RegIrqStatus, 32'h2, 32'h2, "IRQ_STATUS");
+    txs[first].gap_pct = gaps[0];
+    txs[second].gap_pct = gaps[1];
+  endtask
+
+  // A tile port and an access point of one node
+  task automatic test_unroute_same_node();
+    int node;
+    int ap;
+    ap = -1;
+    for (int a = 0; a < NumAps && ap < 0; a++) begin
+      if (node_tile(CFG, endpoint_node(NumTiles + a)) >= 0) ap = a;
+    end
+    node = endpoint_node(NumTiles + ap);
+    resume();
+    unroute_sweep(node_tile(CFG, node), NumTiles + ap, -8, 24, 3);
+  endtask
+
 
   // Tile reset with packets buffered for the tile and frames half sent and half received
   task automatic test_tile_reset();
@@ -1459,6 +1655,7 @@ module cld_top_stream_tb;
       "window": test_window();
       "bad_tdest": test_bad_tdest();
       "rx_refuse": test_rx_refuse();
+      "unroute_same_node": test_unroute_same_node();
       "tile_reset": test_tile_reset();
       "network_reset": test_network_reset();
       "drain_rewrite": test_drain_rewrite();
