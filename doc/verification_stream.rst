@@ -285,6 +285,34 @@ in its 64 slots.
        warm-up, and the figure is printed. The test fails below 14.4 bytes
        per tile cycle (90% of 9.6 GB/s).
 
+Cover points
+------------
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Test
+   * - A flow passes three sequence wraps with adaptive routes
+     - ``order_wraps``
+   * - Eight flows fill one receiver's 64 slots while it stops
+     - ``fan_in``
+   * - A held receiver stops its sender at the window
+     - ``window``, ``rx_refuse``
+   * - A frame is discarded for each kind of bad TDEST
+     - ``bad_tdest``
+   * - Refused packets, an abort packet among them, return their credits
+     - ``rx_refuse``
+   * - Two endpoints of one node report an unroutable destination together
+     - ``unroute_same_node``
+   * - A tile is reset with packets buffered for it and a frame half sent
+     - ``tile_reset``
+   * - The network is reset with a frame half sent and one half received
+     - ``network_reset``
+   * - A table rewrite is drained with stream traffic in flight
+     - ``drain_rewrite``
+
 Limits
 ------
 
