@@ -1128,6 +1128,28 @@ module cld_top_stream_tb;
     finish_test();
   endtask
 
+  // Beats a sender places against a held receiver in one-packet frames, then delivered
+  task automatic held_plateau(int source, int destination, int frames, output longint beats);
+    longint start;
+    longint settled;
+    int packet_beats;
+    packet_beats = 128 / cld_stream_endpoint_bytes(source);
+    start = txs[source].beats_done;
+    rxs[destination].hold = 1'b1;
+    for (int i = 0; i < frames; i++)
+      txs[source].send(make_frame(source, destination, packet_beats));
+    repeat (3000) @(posedge clk_tile);
+    settled = txs[source].beats_done;
+    repeat (1000) @(posedge clk_tile);
+    beats = txs[source].beats_done - start;
+    if (beats != settled - start)
+      report_error("test", $sformatf("endpoint %0d still moving with its receiver held", source));
+    step($sformatf("endpoint %0d placed %0d packets against a held receiver", source,
+                   beats / packet_beats));
+    rxs[destination].hold = 1'b0;
+    wait_delivered();
+  endtask
+
   // Refused packets return their credits, so the setting can be repaired under DRAIN
   task automatic test_rx_refuse();
     int receiver;
@@ -1136,9 +1158,9 @@ module cld_top_stream_tb;
     int shifted;
     int window;
     int next_seq;
-    longint start_disabled;
-    longint start_shifted;
-    longint placed;
+    int gap;
+    longint kept_beats;
+    longint fresh_beats;
     cld_frame long_frame;
     receiver = 4;
     second = 7;
@@ -1163,6 +1185,7 @@ module cld_top_stream_tb;
       report_error("test", "a refused packet was delivered");
 
     step("a frame cut by a tile reset ends in an abort packet that is refused");
+    gap = txs[disabled].gap_pct;
     txs[disabled].gap_pct = 80;
     long_frame = make_frame(disabled, receiver, 40);
     txs[disabled].send(long_frame);
@@ -1172,7 +1195,7 @@ module cld_top_stream_tb;
     tile_reset(disabled, 1'b1);
     repeat (30) @(posedge clk_tile);
     tile_reset(disabled, 1'b0);
-    txs[disabled].gap_pct = 0;
+    txs[disabled].gap_pct = gap;
     repeat (200) @(posedge clk_noc);
     if (cld_stream_tx_credits(shifted, 0) != window || !cld_stream_windows_whole())
       report_error("model", $sformatf("%0d credits predicted for the refused flow",
@@ -1198,30 +1221,24 @@ module cld_top_stream_tb;
     reg_check(stream_reg(second, int'(OffsetStreamStatus)), 32'h0, 32'h3, "SSTATUS after clear");
     resume();
 
-    step("held receivers: each sender places a whole window");
-    start_disabled = txs[disabled].beats_done;
-    start_shifted = txs[shifted].beats_done;
-    rxs[receiver].hold = 1'b1;
-    rxs[second].hold = 1'b1;
-    for (int i = 0; i < window + 4; i++) begin
-      txs[disabled].send(make_frame(disabled, receiver, 8));
-      txs[shifted].send(make_frame(shifted, second, 4));
-    end
-    repeat (3000) @(posedge clk_tile);
-    placed = txs[disabled].beats_done - start_disabled;
-    step($sformatf("%0d packets placed on the rewritten flow, %0d on the kept flow", placed / 8,
-                   (txs[shifted].beats_done - start_shifted) / 4));
-    if (placed < 8 * window)
-      report_error("test", $sformatf("rewritten flow placed %0d beats, a window is %0d", placed,
-                                     8 * window));
-    placed = txs[shifted].beats_done - start_shifted;
-    if (placed < 4 * window)
-      report_error("test", $sformatf("kept flow placed %0d beats, a window is %0d", placed,
-                                     4 * window));
+    step("held receiver: the kept flow places as much as a freshly written one");
+    held_plateau(shifted, second, window + 24, kept_beats);
+    drain();
+    write_tx_flow(shifted, 0, RegWidth'(endpoint_code(second)) | (RegWidth'(window) << 16));
+    write_rx_flow(second, 0, RegWidth'(endpoint_code(shifted)) | 32'h0000_8000);
+    resume();
+    held_plateau(shifted, second, window + 24, fresh_beats);
+    if (kept_beats != fresh_beats ||
+        kept_beats < window * (128 / cld_stream_endpoint_bytes(shifted)))
+      report_error("test", $sformatf("kept flow placed %0d beats, freshly written flow %0d beats",
+                                     kept_beats, fresh_beats));
 
-    step("release the receivers, every frame delivered whole");
-    rxs[receiver].hold = 1'b0;
-    rxs[second].hold = 1'b0;
+    step("held receiver: the rewritten flow places a whole window");
+    held_plateau(disabled, receiver, window + 24, fresh_beats);
+    if (fresh_beats < window * (128 / cld_stream_endpoint_bytes(disabled)))
+      report_error("test", $sformatf("rewritten flow placed %0d beats", fresh_beats));
+
+    step("every frame delivered whole");
     for (int i = 0; i < 10; i++) begin
       txs[disabled].send(make_frame(disabled, receiver, 1 + int'(rng.below(30))));
       txs[shifted].send(make_frame(shifted, second, 1 + int'(rng.below(15))));
