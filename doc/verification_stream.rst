@@ -226,9 +226,12 @@ in its 64 slots.
        the second flow must match the model. The first flow is repaired by
        rewriting both contexts, and the second by moving only its receive
        context to the sender's next sequence number, so its credits are
-       those returned for the refused packets. After SSTATUS is cleared,
-       each sender must place a whole window against a held receiver, and
-       every frame sent afterwards must arrive whole.
+       those returned for the refused packets. After SSTATUS is cleared, the
+       second sender must place exactly as many one-packet frames against a
+       held receiver as it does after its transmit context is written again,
+       and at least a window. The first sender must place at least a window.
+       Every frame sent afterwards must arrive whole, and the sequence
+       numbers must match the model.
    * - ``unroute_same_node``
      - The tile and an access point of one node each send a one-beat frame
        to a node under the region, with the access point's frame offered
