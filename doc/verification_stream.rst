@@ -333,7 +333,9 @@ Limits
   run.
 - The UNROUTE sweep sets the offset at the ports. The tile report passes a
   clock crossing first, so whether a pair met in one cycle at the log cannot
-  be seen, and the sweep relies on its range to include that cycle.
+  be seen, and the sweep relies on its range to include that cycle. For the
+  same reason the test accepts either record, although in a same-cycle pair
+  the tile endpoint's must be logged.
 - In ``window``, the buffering between the two ports is unknown, so only the
   difference between two window sizes is checked exactly.
 
