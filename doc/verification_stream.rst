@@ -350,6 +350,15 @@ beats was dropped) and ``registers`` and ``window`` (a transmit-context write
 with a smaller window fired the credit assertion). Both were fixed in the
 design.
 
+The list was run again with seed 1 once refused packets returned their
+credits and a node's second unroutable report was flagged, and all 17 tests
+pass. ``rx_refuse`` also passes with seeds 2 to 4, with 40% gaps and stalls,
+and on escape-only tables, and ``unroute_same_node`` with seeds 2 and 3. On the
+design before those two changes, ``rx_refuse`` fails when the sender stops
+after one window of refused packets, and ``unroute_same_node`` fails in 3 of
+its 99 pairs, one in each round, where UNROUTE holds the tile's record without
+overflow. That failure shows that the sweep reaches the same-cycle case.
+
 .. list-table:: Small build, seed 1
    :header-rows: 1
 
@@ -364,6 +373,15 @@ design.
      - passes
      - 9 packets placed against a held receiver with window 1 and 24 with
        window 16
+   * - ``rx_refuse``
+     - passes
+     - DRAINED read 1 on the second read. Against a held receiver the
+       access-point sender placed 13 packets with its returned credits and
+       13 after a fresh write, and the tile sender 16
+   * - ``unroute_same_node``
+     - passes
+     - Of 99 pairs, the tile's record was logged 61 times and the access
+       point's 38 times, always with overflow
    * - ``tile_reset``
      - passes
      - 2 frames ended with TUSER at the receiver, 16 frames to or from the
