@@ -122,11 +122,6 @@ Weaknesses
   those credits back. Its endpoint then stays busy, DRAINED cannot read 1
   again until a network reset, and the flow registers and SSTATUS cannot be
   rewritten to repair the setting.
-- Two access points of one node can report an unroutable destination in the
-  same cycle only where one router borders two regions. Neither shipped
-  configuration has such a router, so that case is not tested.
-  ``top_stream_small/unroute_same_node`` covers a tile port and an access
-  point of one node.
 - A stream endpoint injects its two packet buffers in the order they were
   filled, so a packet that waits for its flow's window credit also holds back
   a packet of another flow from the same endpoint.
@@ -138,3 +133,8 @@ Weaknesses
   that it happened. The router's sinking of a head with a wrong destination
   port cannot be reached from the stream ports, because the transmit check
   drops such frames first, and is covered by ``router/unroutable``.
+- Two access points of one node can report an unroutable destination in the
+  same cycle only where one router borders two regions. Neither shipped
+  configuration has such a router, so that case is not tested.
+  ``top_stream_small/unroute_same_node`` covers a tile port and an access
+  point of one node.
