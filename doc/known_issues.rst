@@ -111,17 +111,15 @@ Weaknesses
 - RREADY and BREADY of the region AXI multiplexer follow the RID and BID
   inputs, so they are unknown whenever a region drives unknown IDs, even with
   RVALID and BVALID low.
-- ``cld_cfg_t.flit_width`` is read by no unit. The flit width is set by the
-  ``flit_t`` type parameter.
-- When a tile endpoint and an access point of one node, or two access points
-  of one node, report an unroutable destination in the same cycle, the stream
-  top passes only one report to the configuration block. UNROUTE then misses
-  the overflow flag that the second report would have set.
-- A stream sender whose packets reach a receiver that has no enabled receive
-  context for it, or that refuses them as outside the window, never gets
-  those credits back. Its endpoint then stays busy, DRAINED cannot read 1
-  again until a network reset, and the flow registers and SSTATUS cannot be
-  rewritten to repair the setting.
+- A stream receiver holds the router's ejection buffer of each refused
+  packet's head until it has formed that packet's credit packet, and sends
+  one credit packet per refused packet. A steady stream of refused packets
+  therefore slows the other packets to that endpoint.
+- A copy of the stream receiver whose idle condition leaves out the
+  refused-source queue passes ``stream_net`` tests ``discard``,
+  ``refuse_window``, ``refuse_burst`` and ``basic``. The sender of a refused
+  packet is not idle until its credit is back, so the sender holds DRAINED
+  low in every case that the testbenches reach.
 - A stream endpoint injects its two packet buffers in the order they were
   filled, so a packet that waits for its flow's window credit also holds back
   a packet of another flow from the same endpoint.

@@ -329,6 +329,12 @@ in one cycle. Each log handles the reports of one cycle as follows:
   sets overflow when other nodes reported in the same cycle.
 * If the log is already valid, it keeps its contents and sets overflow.
 
+In the stream build, the tile endpoint and the access points of one node can
+report in the same cycle. The node's report is then the tile endpoint's, or
+else that of its lowest-numbered access point, and the other reports count as
+reports of other nodes, so an empty log takes the node's report and sets
+overflow.
+
 A report reaches its log at the end of the second cycle after its pulse. Any
 write to ROUTE_ERR or UNROUTE clears that log at the end of the write's PREADY
 cycle. A report that reaches the log in that same cycle is logged after the
@@ -371,10 +377,11 @@ its own response.
 
 A unit that decodes the access answers in the cycle after ``valid``, with
 ``ack`` set, ``err`` set if it refuses the access, and ``rdata`` (0 on
-writes). In every other cycle, and for accesses it does not decode, a unit
-drives all zeros. At most one unit answers an access. ``cld_cfg`` ORs the
-responses through two register levels and turns a missing ``ack`` or a set
-``err`` into PSLVERR.
+writes). The interface units take this answer register from
+``cld_cfgbus_answer``. In every other cycle, and for accesses it does not
+decode, a unit drives all zeros. At most one unit answers an access.
+``cld_cfg`` ORs the responses through two register levels and turns a missing
+``ack`` or a set ``err`` into PSLVERR.
 
 A TABLE write is taken by the owning router (``node`` equal to its own id)
 and, in the same cycle, by each neighbour that keeps a copy of that router's

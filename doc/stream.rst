@@ -35,7 +35,8 @@ Top level
      - APB4 bundles
    * - ``flit_t``, ``credit_t``
      - ``cld_flit_t``, ``cld_credit_t``
-     - Link formats
+     - Link formats. The payload of ``flit_t`` must be ``CFG.flit_width``
+       bits wide, or elaboration stops with an error.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -123,9 +124,10 @@ may reorder packets, and the receiving endpoint puts them back in sequence
 order before they leave its receive port.
 
 A sender may have at most the flow's window of packets unacknowledged. The
-receiver returns a credit for each packet it has passed to its receive port,
-in credit packets on the response class. A window size must be a power of two
-from 1 to 64, and a write of any other nonzero value is refused with PSLVERR.
+receiver returns a credit for each packet it has passed to its receive port
+or refused (see Destination check), in credit packets on the response class.
+A window size must be a power of two from 1 to 64, and a write of any other
+nonzero value is refused with PSLVERR.
 The sequence number is wider than the largest window index, and a packet lands
 in receive slot base plus the low bits of its sequence number, so two packets
 in one window never share a slot across the sequence wrap and no divide is
@@ -209,8 +211,17 @@ head whose destination port at the destination node is neither the local
 port nor a region-facing port sinks the packet and reports a route error.
 
 A data packet whose source matches no enabled receive context, or whose
-sequence number is outside the context's window, is discarded, sets
-SSTATUS[1] and returns no credit.
+sequence number is outside that context's window, is refused. Abort packets
+are refused by the same rule. A refused packet is discarded and sets
+SSTATUS[1], and the receiving endpoint returns one window credit for it to the
+packet's source endpoint in a credit packet, as it does for a delivered
+packet. The sender adds the credit by the usual rule, so its window stays
+whole and DRAINED can read 1 once everything has drained. You can then clear
+SSTATUS and rewrite the flow registers to repair the setting. Each refused
+packet keeps one of the router's ejection buffers on its virtual channel until
+its credit packet has been formed. A receiver therefore holds at most 12
+refused packets, four per request-class channel, and a packet that arrives on
+a channel whose four buffers are all held waits in the router.
 
 Draining
 --------
@@ -223,8 +234,8 @@ the network still arrive and are delivered, and credit packets still flow, as
 responses do in the memory build. Holding credits would leave every packet in
 flight when DRAIN rises unacknowledged, so the network would never drain. An
 endpoint is idle once it has seen DRAIN and has no data packet that its
-receiver has not acknowledged and no credit it owes, so DRAINED means that
-nothing is still to come.
+receiver has not acknowledged and no credit it owes, including a credit for a
+refused packet, so DRAINED means that nothing is still to come.
 
 Resets of one domain
 --------------------
@@ -273,5 +284,9 @@ Test plan
 - A TDEST with a valid node and a port that leads to another router, and a
   TDEST that no table reaches (finding S6).
 - A table rewrite drained while stream traffic is in flight.
+- Packets refused for a missing receive context, for a sequence number
+  outside the window and as an abort packet, each returning its credit, a
+  burst that fills a receiver's 12 held refusals, and the senders idle after
+  DRAIN.
 - One flow of back-to-back 128-byte frames between two tiles six hops apart
   sustains at least 90% of the 9.6 GB/s tile port with the default window.

@@ -6,6 +6,7 @@ rtl/common/cld_async_fifo.sv
 rtl/common/cld_ram_1p.sv
 rtl/common/cld_clock_gate.sv
 rtl/common/cld_arb_prio_age.sv
+rtl/common/cld_cfgbus_answer.sv
 -f rtl/router.f
 rtl/ni/cld_ni_net_pkg.sv
 rtl/ni/cld_ni_net_regs.sv
@@ -33,4 +34,5 @@ rtl/ni/cld_axi_mux.sv
 rtl/ni/cld_ni_axi_targ.sv
 rtl/ni/cld_region_wrap.sv
 rtl/cfg/cld_cfg.sv
+rtl/top/cld_noc_core.sv
 rtl/top/cld_noc_mem.sv
