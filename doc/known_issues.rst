@@ -67,8 +67,7 @@ Features not yet built
 - The SymbiYosys proof on a 3x3 mesh with a 1x1 region. The one-router proof
   is bounded at depths 10 and 9, lets only two ports and two VCs of the
   request class send, and has no full proof (see :doc:`formal`).
-- The ``coverage`` target (90% of lines and branches with the test plan's
-  cover points) and the place-and-route run (``make pnr``).
+- The place-and-route run (``make pnr``).
 
 Weaknesses
 ----------
@@ -79,8 +78,8 @@ Weaknesses
   struct type parameters in Verilator 5.052. The testbenches avoid the cost
   by taking the router and the initiator interface from libraries built once
   per configuration. Those libraries exist for ``CldDefaultCfg`` and
-  ``CldSmallCfg`` only, have no trace output, and have not been tried with
-  coverage.
+  ``CldSmallCfg`` only and have no trace output. The small-configuration
+  libraries are built with coverage, the default ones without.
 - The default escape tables built by the C model load the busiest escape
   link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
   between rows 3 and 4 (5.62 before balancing). Further balancing is limited
@@ -108,6 +107,24 @@ Weaknesses
   that cycle without failing. The random tests of ``dv/rob`` reach it 3
   times on the slot lists and 25 times on the entry lists, a count taken once
   by hand with a display on a copy of the list module.
+- Coverage is collected from the unit and small-configuration testbenches
+  only. The 8x8 testbenches are built without it, so RTL that only the default
+  configuration elaborates is counted only where a unit testbench builds it.
+- The branch figure of ``make coverage`` counts every arm once for each
+  parameter set of its module in each testbench. Arms that a parameter set
+  ties off, such as the flush arm of a FIFO whose flush input is tied low,
+  count as missed, because exclusions work on source lines. Verilator counts
+  no continuous assignments, and toggle and expression coverage are not
+  collected.
+- Coverage lengthens the build and run of the twelve covered testbenches
+  from 24.0 to 30.5 minutes on two cores (``taskset -c 0,1``, one testbench at
+  a time, two compile jobs), most of it in compiling. The merge and report of
+  ``make coverage`` take about 10 seconds. Both times were taken on a shared,
+  loaded machine.
+- ``port_present`` in ``cld_pkg`` shows no hits, although the router
+  testbench calls it at run time. That testbench's coverage data holds no
+  point in ``cld_pkg`` at all, and the cause has not been traced. The function
+  is excluded because the RTL calls it only at elaboration.
 - RREADY and BREADY of the region AXI multiplexer follow the RID and BID
   inputs, so they are unknown whenever a region drives unknown IDs, even with
   RVALID and BVALID low.
