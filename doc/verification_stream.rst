@@ -58,18 +58,18 @@ wrote it, and follows every frame from its first accepted beat to its
 delivery.
 
 When a transmit port accepts the TLAST of a frame, the model applies the
-destination check of the specification in its order (node, port, request
-entry at the source router, transmit context). A discarded frame updates the
+destination check of the specification in its order (node, port, request entry
+at the source router, transmit context). A discarded frame updates the
 predicted UNROUTE record, the unroutable bit of IRQ_STATUS and SSTATUS[0] of
 the source. A frame that passes is cut into packets of eight tile beats or
 four access-point beats, and each packet takes the context's next sequence
 number. A packet whose receiver has no enabled context for the source, or
 whose sequence number lies outside the receive window, is refused and sets
-SSTATUS[1] at the receiver. A refused packet returns its window credit
-to the sender as a delivered packet does, so the model predicts that every
-transmit context holds its whole window once traffic settles. Every other frame is queued on its flow in the
-form the receive port must show, after the width conversion of the
-specification.
+SSTATUS[1] at the receiver. A refused packet returns its window credit to the
+sender as a delivered packet does, so the model predicts that every transmit
+context holds its whole window once traffic settles. Every other frame is
+queued on its flow in the form the receive port must show, after the width
+conversion of the specification.
 
 A receive port must deliver the frame at the head of the flow that its TID
 names, with the same number of beats, the same TKEEP and the same kept bytes.
