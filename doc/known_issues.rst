@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 This list holds every failing test, missed or unmeasured target, feature not
 yet built and known weakness of the block as it stands. Each line gives the
 reason. A failing test in this list is marked ``xfail`` in its test list, so
@@ -164,7 +163,11 @@ Weaknesses
   from the ports only. That each buffer case was reached (a flit that
   bypasses, a write and a read of one VC in the same cycle, a full buffer
   read and refilled) follows from the stimulus and the exact timing checks,
-  and no cover point counts it, because the coverage target does not exist
-  yet. These tests have not been run against planted faults.
+  and no cover point counts it. These tests have not been run against planted faults.
 - The router testbench never sends a flit with VC 6 or 7 on a present port.
   The router specification does not say what the router does with one.
+- Two access points of one node can report an unroutable destination in the
+  same cycle only where one router borders two regions. Neither shipped
+  configuration has such a router, so that case is not tested.
+  ``top_stream_small/unroute_same_node`` covers a tile port and an access
+  point of one node.

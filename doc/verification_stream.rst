@@ -58,16 +58,18 @@ wrote it, and follows every frame from its first accepted beat to its
 delivery.
 
 When a transmit port accepts the TLAST of a frame, the model applies the
-destination check of the specification in its order (node, port, request
-entry at the source router, transmit context). A discarded frame updates the
+destination check of the specification in its order (node, port, request entry
+at the source router, transmit context). A discarded frame updates the
 predicted UNROUTE record, the unroutable bit of IRQ_STATUS and SSTATUS[0] of
 the source. A frame that passes is cut into packets of eight tile beats or
 four access-point beats, and each packet takes the context's next sequence
 number. A packet whose receiver has no enabled context for the source, or
 whose sequence number lies outside the receive window, is refused and sets
-SSTATUS[1] at the receiver. Every other frame is queued on its flow in the
-form the receive port must show, after the width conversion of the
-specification.
+SSTATUS[1] at the receiver. A refused packet returns its window credit to the
+sender as a delivered packet does, so the model predicts that every transmit
+context holds its whole window once traffic settles. Every other frame is
+queued on its flow in the form the receive port must show, after the width
+conversion of the specification.
 
 A receive port must deliver the frame at the head of the flow that its TID
 names, with the same number of beats, the same TKEEP and the same kept bytes.
@@ -213,11 +215,32 @@ in its 64 slots.
        ROUTE_ERR stays clear. A write that clears SSTATUS is refused until the
        network is drained.
    * - ``rx_refuse``
-     - A flow into one tile whose receive context is disabled, and a flow
-       into another tile whose expected sequence number is 128 ahead. Nothing
-       is delivered and SSTATUS[1] is set at each receiver. Refused packets
-       return no credit, so the network can no longer drain. It is reset, and
-       both flows then work.
+     - A tile sends two windows of packets to a tile whose receive context
+       for it is disabled, and an access point sends two windows and two
+       packets to a tile whose expected sequence number is 128 ahead. Every
+       beat must be taken within 3,000 cycles, because each refused packet
+       returns its credit, nothing is delivered, and SSTATUS[1] is set at
+       each receiver. A frame of the first flow is then cut by a tile reset,
+       so that its abort packet is refused as well. STATUS.DRAINED must read
+       1 within 100 reads after DRAIN is set, and the next sequence number of
+       the second flow must match the model. The first flow is repaired by
+       rewriting both contexts, and the second by moving only its receive
+       context to the sender's next sequence number, so its credits are
+       those returned for the refused packets. After SSTATUS is cleared, the
+       second sender must place exactly as many one-packet frames against a
+       held receiver as it does after its transmit context is written again,
+       and at least a window. The first sender must place at least a window.
+       Every frame sent afterwards must arrive whole, and the sequence
+       numbers must match the model.
+   * - ``unroute_same_node``
+     - The tile and an access point of one node each send a one-beat frame
+       to a node under the region, with the access point's frame offered
+       from 8 network cycles before to 24 after the tile's, three times over
+       with the tile clock phase moved. After each pair UNROUTE must hold
+       one of the two records with its overflow bit set, and it is cleared.
+       SSTATUS[0] of both endpoints and IRQ_STATUS bit 1 must be set at the
+       end. The test prints how often each endpoint was logged and how close
+       the two accepted beats came.
    * - ``tile_reset``
      - Tile 5 is reset while it sends a 60-beat frame, first with its
        receiver held and packets buffered for it, then while it receives
@@ -265,6 +288,34 @@ in its 64 slots.
        warm-up, and the figure is printed. The test fails below 14.4 bytes
        per tile cycle (90% of 9.6 GB/s).
 
+Cover points
+------------
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Test
+   * - A flow passes three sequence wraps with adaptive routes
+     - ``order_wraps``
+   * - Eight flows fill one receiver's 64 slots while it stops
+     - ``fan_in``
+   * - A held receiver stops its sender at the window
+     - ``window``, ``rx_refuse``
+   * - A frame is discarded for each kind of bad TDEST
+     - ``bad_tdest``
+   * - Refused packets, an abort packet among them, return their credits
+     - ``rx_refuse``
+   * - Two endpoints of one node report an unroutable destination together
+     - ``unroute_same_node``
+   * - A tile is reset with packets buffered for it and a frame half sent
+     - ``tile_reset``
+   * - The network is reset with a frame half sent and one half received
+     - ``network_reset``
+   * - A table rewrite is drained with stream traffic in flight
+     - ``drain_rewrite``
+
 Limits
 ------
 
@@ -274,8 +325,17 @@ Limits
 - The second line of defence of finding S6, a router that sinks a head with
   a wrong destination port, cannot be reached from the ports, because the
   transmit check drops such frames first. The router's own tests cover it.
-- The model does not follow window credits. A flow that loses credits shows
-  up as a stall and the watchdog ends the run.
+- The model follows window credits only where traffic has settled. It
+  counts a refused packet's credit as returned at once and a delivered
+  packet's credit at its frame's delivery, and it stops counting for a
+  context that a reset touched until the context is written again. A flow
+  that loses credits elsewhere shows up as a stall, and the watchdog ends the
+  run.
+- The UNROUTE sweep sets the offset at the ports. The tile report passes a
+  clock crossing first, so whether a pair met in one cycle at the log cannot
+  be seen, and the sweep relies on its range to include that cycle. For the
+  same reason the test accepts either record, although in a same-cycle pair
+  the tile endpoint's must be logged.
 - In ``window``, the buffering between the two ports is unknown, so only the
   difference between two window sizes is checked exactly.
 
@@ -289,6 +349,15 @@ starts. Every test passes. An earlier version of the design failed
 beats was dropped) and ``registers`` and ``window`` (a transmit-context write
 with a smaller window fired the credit assertion). Both were fixed in the
 design.
+
+The list was run again with seed 1 once refused packets returned their
+credits and a node's second unroutable report was flagged, and all 17 tests
+pass. ``rx_refuse`` also passes with seeds 2 to 4, with 40% gaps and stalls,
+and on escape-only tables, and ``unroute_same_node`` with seeds 2 and 3. On the
+design before those two changes, ``rx_refuse`` fails when the sender stops
+after one window of refused packets, and ``unroute_same_node`` fails in 3 of
+its 99 pairs, one in each round, where UNROUTE holds the tile's record without
+overflow. That failure shows that the sweep reaches the same-cycle case.
 
 .. list-table:: Small build, seed 1
    :header-rows: 1
@@ -304,6 +373,15 @@ design.
      - passes
      - 9 packets placed against a held receiver with window 1 and 24 with
        window 16
+   * - ``rx_refuse``
+     - passes
+     - DRAINED read 1 on the second read. Against a held receiver the
+       access-point sender placed 13 packets with its returned credits and
+       13 after a fresh write, and the tile sender 16
+   * - ``unroute_same_node``
+     - passes
+     - Of 99 pairs, the tile's record was logged 61 times and the access
+       point's 38 times, always with overflow
    * - ``tile_reset``
      - passes
      - 2 frames ended with TUSER at the receiver, 16 frames to or from the
