@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 This list holds every failing test, missed or unmeasured target, feature not
 yet built and known weakness of the block as it stands. Each line gives the
 reason. A failing test in this list is marked ``xfail`` in its test list, so
