@@ -88,12 +88,10 @@ Cover points
 ------------
 
 ``dv/coverage/cover_points.txt`` lists every cover point of the test plans in
-:doc:`verification_mesh` and :doc:`verification_top` with the tests named for
-it. A point is hit when at least one of its tests passed in the last run of
+:doc:`verification_mesh`, :doc:`verification_top` and
+:doc:`verification_stream` with the tests named for it. A point is hit when at least one of its tests passed in the last run of
 its list, from ``make test`` or ``make measure``, in the same build folder.
-``bench/*`` stands for every test of that testbench's CI list. The plan in
-:doc:`verification_stream` has no cover-point table, so the stream build adds
-no points. The RTL and testbenches hold no SVA ``cover`` property or
+``bench/*`` stands for every test of that testbench's CI list. The RTL and testbenches hold no SVA ``cover`` property or
 covergroup, so the report prints ``0/0`` for them.
 
 Results
