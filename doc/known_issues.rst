@@ -29,20 +29,6 @@ Missed targets
   32 cycles against 3h+16 = 31, and every other packet kept a margin of at
   least 2 cycles (``make measure``, ``mesh_default/express_bound``). The
   cause has not been traced. ``express_bound_seed2`` has not been run.
-- The placed router misses the 2,083 ps network clock at the slow corner.
-  The first placement gave -136 ps after detailed placement, with the worst
-  paths ending at the lookahead route of the switch input register. After
-  the table read was moved into the crossbar stage and the winner selects
-  were made one-hot, the worst slack after detailed placement is -120 ps
-  (TNS -534 ns, against -136 ns before), on paths from a VC buffer read
-  pointer through switch allocation to the buffer storage and write-pointer
-  enables (``make place SYNTH_DESIGN=cld_syn_router_narrow``). The
-  synthesized netlist of that router meets the clock by +219 ps without
-  wires. The router was placed
-  with a 64-bit payload from the same RTL, because the full 256-bit router
-  does not place in reasonable time, so the full-size slack will be worse.
-  The next change would write every arriving flit into its buffer and let
-  the grant move only the read pointer and the credit.
 - ``.ci/run`` takes 44 minutes on two cores (``taskset -c 0,1``), against
   the 30 minutes aimed at. The test stage takes 25 minutes of it, mostly
   compiling the top-level testbenches, and the Verilator lint of the two 8x8
@@ -51,6 +37,13 @@ Missed targets
 Targets not yet measured
 ------------------------
 
+- The router meets the 2,083 ps network clock at the slow corner after
+  detailed placement only with a 64-bit payload, by +6 ps
+  (``make place SYNTH_DESIGN=cld_syn_router_narrow``). The full 256-bit
+  router does not place in reasonable time. Its synthesized netlist meets the
+  clock by +433 ps without wires (``make synth SYNTH_DESIGN=cld_router``),
+  against +498 ps for the 64-bit router, so its placed slack is expected to be
+  lower and may be negative. Routing has not been run on either.
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
   routing and the gate-level test have not been run, and the stream region
   wrapper (``cld_region_wrap_stream``) has not been synthesized.

@@ -448,7 +448,8 @@ Assertions
 
 Every router unit ends with concurrent assertions. Together they check that no
 credit count exceeds four and no flit is sent without a credit, that no VC
-buffer overflows, that one packet at a time holds an output VC from head to
+holds more than four flits in its buffer and input register together, that the
+buffer pointers agree with its level, that one packet at a time holds an output VC from head to
 tail, that no head is interleaved into an open packet on a VC, that every
 arbiter grant is one-hot and goes to a requester, that no credit is returned
 for an empty VC or on an absent port, and that escape and express heads keep
