@@ -177,10 +177,10 @@ Pipeline
 A flit that finds its VC buffer empty takes part in stage 1 straight from the
 input register. Every arriving flit is written to its VC buffer in the cycle
 it is in the input register, whether or not it leaves, so the buffer write
-depends on the link alone. A switch grant moves only the read pointer and the
-credit return, and a flit that leaves at once is skipped by the read pointer in
-the same cycle. The credit count of the link keeps the flits of a VC in the
-buffer and the input register together at four or fewer.
+depends on the link alone. A switch grant moves only the read pointer, the VC
+state and the credit return, and a flit that leaves at once is skipped by the
+read pointer in the same cycle. The credit count of the link keeps the flits
+of a VC in the buffer and the input register together at four or fewer.
 A head requests its output VC and the switch in the same cycle. A speculative
 switch grant is used only if VC allocation grants the same head in that cycle.
 At zero load both succeed on every hop.
