@@ -118,6 +118,10 @@ minutes, so it stops at depth 9. That is too short for a credit fault, which
 the first task covers, but long enough for interleaving, since the copy that
 grants busy output VCs fails the first task in step 6.
 
+On the current router the first task takes about six minutes and the
+second about two on an idle machine. ``make formal`` gives each task twenty
+minutes, and a task that runs past that counts as a failure.
+
 The random run in Verilator uses every port as a sender and every VC, with
 routes aimed mostly at ports that exist, for 20,000 cycles after reset. All
 eight concurrent assertions hold, and the router's own assertions are

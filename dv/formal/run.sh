@@ -5,7 +5,7 @@ set -u -o pipefail
 cd "$(dirname "$0")/../.."
 build_root=${BUILD_ROOT:-build}/formal
 jobs=${JOBS:-2}
-task_timeout=${TASK_TIMEOUT:-600}
+task_timeout=${TASK_TIMEOUT:-1200}
 mkdir -p "$build_root"
 passed=0
 failed=0
