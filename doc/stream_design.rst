@@ -209,7 +209,16 @@ ready and grants one with an age arbiter. Once a frame has started at the
 receive port, only its flow is granted until the packet with its last word
 has been loaded. Loading a packet frees its slot flag and advances the flow's
 expected sequence number. The read engine then reads one word per cycle into
-the three-word receive queue. An ejection write has priority over a read of
+the three-word receive queue.
+
+Each flow's next expected slot is held in a register, so the picker needs
+only one slot-flag select per flow and no window arithmetic. The register
+changes at the same edge as the expected sequence number, the base and the
+size, also when RX_FLOW or RX_WINDOW is written, and the slot after a load is
+computed ahead of the grant. The keep masks of a loaded packet are copied
+from its slot in the cycle after the load, and the first word takes its mask
+straight from the slot. This is safe because a packet only lands on a slot
+that is not ready, and the loaded slot is still marked ready at the load. An ejection write has priority over a read of
 the same bank, and the read waits one cycle. When the packet's last word has
 been read, one credit is owed to its flow.
 
@@ -262,8 +271,9 @@ Each module ends with concurrent assertions. They cover the handshakes
 side is in reset), link credits never above four and never used up, window
 credits never above the window and never returned twice, no new frame
 started while draining, no packet buffer overwritten, no packet landing on a
-full slot, no slot read before its words arrived, no write into the slot being
-read, no overflow of the receive queue or the refused-source queue, and never
+full slot or on the slot being loaded, a held head slot equal to
+``base + (expected & (size - 1))`` in every cycle, no slot read before its
+words arrived, no write into the slot being read, no overflow of the receive queue or the refused-source queue, and never
 more ejection credits held or waiting on a VC than the router has buffers.
 
 Unit testbench

@@ -590,6 +590,17 @@ module cld_stream_net_tb;
     end
   end
 
+  // Count window writes that meet a load of the same flow
+  int window_load_hits = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      window_load_hits <= window_load_hits +
+          $countones(gen_dut[0].dut.u_rx.flow_load_window_i & gen_dut[0].dut.u_rx.advance) +
+          $countones(gen_dut[1].dut.u_rx.flow_load_window_i & gen_dut[1].dut.u_rx.advance) +
+          $countones(gen_dut[2].dut.u_rx.flow_load_window_i & gen_dut[2].dut.u_rx.advance);
+    end
+  end
+
   // Count unroutable reports and cycles
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -1015,6 +1026,24 @@ module cld_stream_net_tb;
             repeat (1 + $urandom_range(30)) @(posedge clk);
             side_reset[target] <= 1'b0;
             reset_end[target] = cycles + 1;
+          end
+        end
+        "rewindow": begin
+          // Write every receive window again with its own value while packets are read out
+          repeat (60) begin
+            repeat ($urandom_range(20)) @(posedge clk);
+            for (int e = 0; e < Endpoints; e++) begin
+              for (int f = 0; f < 2; f++) begin
+                cfg_write(e, OffsetStreamRxWindow + 8'(8 * f), {
+                          9'b0, 7'(window_size), 10'b0, 6'(f * 32)});
+              end
+            end
+          end
+          $display("[%0d] %s: receive windows written 360 times, %0d of them with a load",
+                   cycles, test_name, window_load_hits);
+          if (window_load_hits == 0) begin
+            $display("ERROR %s: no window write met a load of its flow", test_name);
+            errors++;
           end
         end
         default: ;

@@ -62,6 +62,9 @@ module cld_ni_stream_net
   logic [Flows-1:0][StreamWindowWidth-1:0] rx_size;
   logic [Flows-1:0] rx_load;
   logic [StreamSeqWidth-1:0] rx_expected_load;
+  logic [Flows-1:0] rx_load_window;
+  logic [SlotWidth-1:0] rx_load_base;
+  logic [StreamWindowWidth-1:0] rx_load_size;
   logic [Flows-1:0][StreamSeqWidth-1:0] rx_expected;
 
   // Between the two directions
@@ -99,6 +102,9 @@ module cld_ni_stream_net
       .rx_size_o       (rx_size),
       .rx_load_o       (rx_load),
       .rx_expected_o   (rx_expected_load),
+      .rx_load_window_o(rx_load_window),
+      .rx_load_base_o  (rx_load_base),
+      .rx_load_size_o  (rx_load_size),
       .rx_expected_i   (rx_expected),
       .frame_discard_i (frame_discard),
       .packet_discard_i(packet_discard)
@@ -163,6 +169,9 @@ module cld_ni_stream_net
       .flow_size_i          (rx_size),
       .flow_load_i          (rx_load),
       .flow_expected_i      (rx_expected_load),
+      .flow_load_window_i   (rx_load_window),
+      .flow_load_base_i     (rx_load_base),
+      .flow_load_size_i     (rx_load_size),
       .flow_expected_o      (rx_expected),
       .return_valid_o       (return_valid),
       .return_src_o         (return_src),

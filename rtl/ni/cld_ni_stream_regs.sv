@@ -35,13 +35,16 @@ module cld_ni_stream_regs
     input  logic          [            Flows-1:0][   StreamSeqWidth-1:0] tx_seq_i,
 
     // Receive contexts
-    output cld_endpoint_t [         Flows-1:0]                        rx_src_o,
-    output logic          [         Flows-1:0]                        rx_enable_o,
-    output logic          [         Flows-1:0][        SlotWidth-1:0] rx_base_o,
-    output logic          [         Flows-1:0][StreamWindowWidth-1:0] rx_size_o,
-    output logic          [         Flows-1:0]                        rx_load_o,
-    output logic          [StreamSeqWidth-1:0]                        rx_expected_o,
-    input  logic          [         Flows-1:0][   StreamSeqWidth-1:0] rx_expected_i,
+    output cld_endpoint_t [            Flows-1:0]                        rx_src_o,
+    output logic          [            Flows-1:0]                        rx_enable_o,
+    output logic          [            Flows-1:0][        SlotWidth-1:0] rx_base_o,
+    output logic          [            Flows-1:0][StreamWindowWidth-1:0] rx_size_o,
+    output logic          [            Flows-1:0]                        rx_load_o,
+    output logic          [   StreamSeqWidth-1:0]                        rx_expected_o,
+    output logic          [            Flows-1:0]                        rx_load_window_o,
+    output logic          [        SlotWidth-1:0]                        rx_load_base_o,
+    output logic          [StreamWindowWidth-1:0]                        rx_load_size_o,
+    input  logic          [            Flows-1:0][   StreamSeqWidth-1:0] rx_expected_i,
 
     // Status events
     input logic frame_discard_i,
@@ -158,14 +161,18 @@ module cld_ni_stream_regs
   always_comb begin
     tx_load_o = '0;
     rx_load_o = '0;
+    rx_load_window_o = '0;
     if (mine && write && hit && !refused) begin
       tx_load_o[tx_index] = tx_access;
       rx_load_o[rx_index] = rx_flow_access;
+      rx_load_window_o[rx_index] = rx_window_access;
     end
   end
 
   assign tx_load_window_o = new_tx_window;
   assign rx_expected_o = wdata[16+:StreamSeqWidth];
+  assign rx_load_base_o = new_rx_base;
+  assign rx_load_size_o = new_rx_size;
 
   // Write settings
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -25,13 +25,19 @@ module cld_ni_stream_rx
     input  logic             side_reset_i,
 
     // Receive contexts
-    input  cld_endpoint_t [         Flows-1:0]                        flow_src_i,
-    input  logic          [         Flows-1:0]                        flow_enable_i,
-    input  logic          [         Flows-1:0][        SlotWidth-1:0] flow_base_i,
-    input  logic          [         Flows-1:0][StreamWindowWidth-1:0] flow_size_i,
-    input  logic          [         Flows-1:0]                        flow_load_i,
-    input  logic          [StreamSeqWidth-1:0]                        flow_expected_i,
-    output logic          [         Flows-1:0][   StreamSeqWidth-1:0] flow_expected_o,
+    input  cld_endpoint_t [            Flows-1:0]                        flow_src_i,
+    input  logic          [            Flows-1:0]                        flow_enable_i,
+    input  logic          [            Flows-1:0][        SlotWidth-1:0] flow_base_i,
+    input  logic          [            Flows-1:0][StreamWindowWidth-1:0] flow_size_i,
+    input  logic          [            Flows-1:0]                        flow_load_i,
+    input  logic          [   StreamSeqWidth-1:0]                        flow_expected_i,
+    input  logic          [            Flows-1:0]                        flow_load_window_i,
+    input  logic          [        SlotWidth-1:0]                        flow_load_base_i,
+    // Only the size bits below the slot count build the mask.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [StreamWindowWidth-1:0]                        flow_load_size_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic          [            Flows-1:0][   StreamSeqWidth-1:0] flow_expected_o,
 
     // Window credits for the transmit side
     output logic                                  return_valid_o,
@@ -129,7 +135,9 @@ module cld_ni_stream_rx
 
   // Flows
   seq_t [Flows-1:0] expected_q;
-  slot_t [Flows-1:0] head_slot;
+  slot_t load_mask;
+  logic [Flows-1:0] advance;
+  slot_t [Flows-1:0] head_slot_q;
   logic [Flows-1:0] head_ready;
   logic [Flows-1:0] skip_q;
   logic lock_valid_q;
@@ -143,6 +151,7 @@ module cld_ni_stream_rx
   logic load;
   logic finish;
   flow_t finish_flow;
+  slot_t read_slot;
 
   // Credits owed
   window_t [Flows-1:0] owed_q;
@@ -334,13 +343,47 @@ module cld_ni_stream_rx
     end
   end
 
-  // Find each flow's next packet
-  for (genvar f = 0; f < Flows; f++) begin : gen_head
+  // Hold each flow's head slot
+  // The head slot is registered to keep the window arithmetic out of the flow arbiter. It
+  // takes every change of the sequence number, base and size at the same edge as they do,
+  // and the step after a load is computed ahead so that the grant only selects it.
+  assign load_mask = flow_load_size_i[SlotWidth-1:0] - 1'b1;
+
+  for (genvar f = 0; f < Flows; f++) begin : gen_head_slot
     slot_t mask;
+    slot_t offset;
+    slot_t step;
+    slot_t head_step;
+    slot_t head_reload;
+    slot_t window_stay;
+    slot_t window_step;
 
     assign mask = flow_size_i[f][SlotWidth-1:0] - 1'b1;
-    assign head_slot[f] = flow_base_i[f] + (expected_q[f][SlotWidth-1:0] & mask);
-    assign head_ready[f] = flow_enable_i[f] && (flow_size_i[f] != '0) && slot_valid_q[head_slot[f]];
+    assign offset = expected_q[f][SlotWidth-1:0];
+    assign step = offset + 1'b1;
+    assign head_step = flow_base_i[f] + (step & mask);
+    assign head_reload = flow_base_i[f] + (flow_expected_i[SlotWidth-1:0] & mask);
+    assign window_stay = flow_load_base_i + (offset & load_mask);
+    assign window_step = flow_load_base_i + (step & load_mask);
+    assign advance[f] = load && load_flow == flow_t'(f);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_slot_q[f] <= '0;
+      end else if (flow_load_window_i[f]) begin
+        head_slot_q[f] <= advance[f] ? window_step : window_stay;
+      end else if (flow_load_i[f]) begin
+        head_slot_q[f] <= head_reload;
+      end else if (advance[f]) begin
+        head_slot_q[f] <= head_step;
+      end
+    end
+  end
+
+  // Find each flow's next packet
+  for (genvar f = 0; f < Flows; f++) begin : gen_head
+    assign head_ready[f] = flow_enable_i[f] && (flow_size_i[f] != '0) &&
+        slot_valid_q[head_slot_q[f]];
 
     // A frame in progress keeps the receive port, except for packets that are only dropped
     assign candidate[f] = head_ready[f] &&
@@ -366,7 +409,7 @@ module cld_ni_stream_rx
     end
   end
 
-  assign load_slot = head_slot[load_flow];
+  assign load_slot = head_slot_q[load_flow];
   assign load_drop = side_reset_i || skip_q[load_flow];
   assign load = load_allowed && (candidate != '0);
 
@@ -415,7 +458,8 @@ module cld_ni_stream_rx
       .load_flow_i       (load_flow),
       .load_slot_i       (load_slot),
       .load_word_last_i  (slot_word_last_q[load_slot]),
-      .load_keep_i       (slot_keep_q[load_slot]),
+      .read_slot_o       (read_slot),
+      .read_keep_i       (slot_keep_q[read_slot]),
       .load_last_single_i(slot_last_single_q[load_slot]),
       .load_frame_last_i (slot_frame_last_q[load_slot]),
       .load_abort_i      (slot_abort_q[load_slot]),
@@ -546,9 +590,22 @@ module cld_ni_stream_rx
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> slot_valid_q[load_slot])
   else $error("cld_ni_stream_rx: empty slot read");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load && accept |-> match_slot != load_slot)
+  else $error("cld_ni_stream_rx: packet landed on the slot being loaded");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(flow_load_window_i != '0 && flow_load_i != '0))
+  else $error("cld_ni_stream_rx: window and sequence number written together");
+
   for (genvar f = 0; f < Flows; f++) begin : gen_flow_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q[f]) <= StreamMaxWindow)
     else $error("cld_ni_stream_rx: more credits owed than a window holds");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     head_slot_q[f] == slot_t'(flow_base_i[f] + (expected_q[f][SlotWidth-1:0] &
+                     slot_t'(flow_size_i[f][SlotWidth-1:0] - 1'b1))))
+    else $error("cld_ni_stream_rx: held head slot differs from the window");
   end
 
   logic [ReqVcs-1:0][LinkCountWidth-1:0] link_held_q;

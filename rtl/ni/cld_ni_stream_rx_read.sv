@@ -13,17 +13,20 @@ module cld_ni_stream_rx_read
     input logic side_reset_i,
 
     // Packet handed over by the flow picker
-    input  logic                                              load_i,
-    input  logic          [FlowIndexWidth-1:0]                load_flow_i,
-    input  logic          [     SlotWidth-1:0]                load_slot_i,
-    input  logic          [WordIndexWidth-1:0]                load_word_last_i,
-    input  logic          [ WordsPerBlock-1:0][WordBytes-1:0] load_keep_i,
-    input  logic                                              load_last_single_i,
-    input  logic                                              load_frame_last_i,
-    input  logic                                              load_abort_i,
-    input  logic                                              load_drop_i,
-    input  cld_endpoint_t                                     load_peer_i,
-    output logic                                              load_allowed_o,
+    input  logic                               load_i,
+    input  logic          [FlowIndexWidth-1:0] load_flow_i,
+    input  logic          [     SlotWidth-1:0] load_slot_i,
+    input  logic          [WordIndexWidth-1:0] load_word_last_i,
+    input  logic                               load_last_single_i,
+    input  logic                               load_frame_last_i,
+    input  logic                               load_abort_i,
+    input  logic                               load_drop_i,
+    input  cld_endpoint_t                      load_peer_i,
+    output logic                               load_allowed_o,
+
+    // Keep fields of the slot being read
+    output logic [    SlotWidth-1:0]                read_slot_o,
+    input  logic [WordsPerBlock-1:0][WordBytes-1:0] read_keep_i,
 
     // Words written by ejection
     input logic                      write_valid_i,
@@ -59,6 +62,8 @@ module cld_ni_stream_rx_read
   word_t cur_word_q;
   word_t cur_word_last_q;
   logic [WordsPerBlock-1:0][WordBytes-1:0] cur_keep_q;
+  logic cur_fresh_q;
+  logic [WordBytes-1:0] cur_keep;
   logic cur_last_single_q;
   logic cur_frame_last_q;
   logic cur_abort_q;
@@ -99,7 +104,6 @@ module cld_ni_stream_rx_read
       cur_slot_q <= '0;
       cur_word_q <= '0;
       cur_word_last_q <= '0;
-      cur_keep_q <= '0;
       cur_last_single_q <= 1'b0;
       cur_frame_last_q <= 1'b0;
       cur_abort_q <= 1'b0;
@@ -111,7 +115,6 @@ module cld_ni_stream_rx_read
       cur_slot_q <= load_slot_i;
       cur_word_q <= '0;
       cur_word_last_q <= load_word_last_i;
-      cur_keep_q <= load_keep_i;
       cur_last_single_q <= load_last_single_i;
       cur_frame_last_q <= load_frame_last_i;
       cur_abort_q <= load_abort_i;
@@ -122,6 +125,25 @@ module cld_ni_stream_rx_read
       cur_word_q  <= cur_word_q + 1'b1;
     end
   end
+
+  // Copy the keep fields after the load
+  // The keep fields are read from the slot in the cycle after the load rather than with it,
+  // which takes the wide slot select out of the load path. The slot cannot be rewritten before
+  // then, because a packet only lands on a slot that is not valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_fresh_q <= 1'b0;
+      cur_keep_q  <= '0;
+    end else begin
+      cur_fresh_q <= load_i;
+      if (cur_fresh_q) begin
+        cur_keep_q <= read_keep_i;
+      end
+    end
+  end
+
+  assign read_slot_o = cur_slot_q;
+  assign cur_keep = cur_fresh_q ? read_keep_i[0] : cur_keep_q[cur_word_q];
 
   // Give ejection writes the bank
   for (genvar w = 0; w < WordsPerBlock; w++) begin : gen_bank
@@ -154,7 +176,7 @@ module cld_ni_stream_rx_read
         form_abort_q <= cur_abort_q;
         form_word_q <= cur_word_q;
         form_meta_q <= '{
-            keep: cur_abort_q ? '0 : cur_keep_q[cur_word_q],
+            keep: cur_abort_q ? '0 : cur_keep,
             last: step_last && cur_frame_last_q,
             single: step_last && cur_last_single_q,
             error: cur_abort_q,
@@ -225,6 +247,10 @@ module cld_ni_stream_rx_read
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> load_allowed_o)
   else $error("cld_ni_stream_rx_read: packet loaded over the current one");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cur_fresh_q |-> cur_valid_q && cur_word_q == '0)
+  else $error("cld_ni_stream_rx_read: keep fields copied after the first word");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) form_valid_q |-> out_push_ready)
   else $error("cld_ni_stream_rx_read: receive queue overflow");
