@@ -209,7 +209,9 @@ ready and grants one with an age arbiter. Once a frame has started at the
 receive port, only its flow is granted until the packet with its last word
 has been loaded. Loading a packet frees its slot flag and advances the flow's
 expected sequence number. The read engine then reads one word per cycle into
-the three-word receive queue.
+the three-word receive queue. An ejection write has priority over a read of
+the same bank, and the read waits one cycle. When the packet's last word has
+been read, one credit is owed to its flow.
 
 Each flow's next expected slot is held in a register, so the picker needs
 only one slot-flag select per flow and no window arithmetic. The register
@@ -218,9 +220,7 @@ size, also when RX_FLOW or RX_WINDOW is written, and the slot after a load is
 computed ahead of the grant. The keep masks of a loaded packet are copied
 from its slot in the cycle after the load, and the first word takes its mask
 straight from the slot. This is safe because a packet only lands on a slot
-that is not ready, and the loaded slot is still marked ready at the load. An ejection write has priority over a read of
-the same bank, and the read waits one cycle. When the packet's last word has
-been read, one credit is owed to its flow.
+that is not ready, and the loaded slot is still marked ready at the load.
 
 Credits owed are counted per flow. Whenever the single credit-packet register
 is empty, the picker takes a flow that is owed credits and moves its whole
@@ -273,8 +273,9 @@ credits never above the window and never returned twice, no new frame
 started while draining, no packet buffer overwritten, no packet landing on a
 full slot or on the slot being loaded, a held head slot equal to
 ``base + (expected & (size - 1))`` in every cycle, no slot read before its
-words arrived, no write into the slot being read, no overflow of the receive queue or the refused-source queue, and never
-more ejection credits held or waiting on a VC than the router has buffers.
+words arrived, no write into the slot being read, no overflow of the receive
+queue or the refused-source queue, and never more ejection credits held or
+waiting on a VC than the router has buffers.
 
 Unit testbench
 --------------
@@ -340,6 +341,10 @@ refusal tests, no receiver may drop a packet. You run it with
        entries). Then a tile-side reset of one sender inside a frame to that
        receiver, whose abort packet is refused too, and all senders idle
        after DRAIN
+   * - ``rewindow``
+     - As ``basic``, while every receive window is written 60 times with its
+       own value. At least one write must meet a load of its flow, and the
+       held head slots are checked in every cycle
    * - ``bandwidth``
      - One flow of back-to-back 128-byte frames with 22 cycles of latency
        each way and no reordering
