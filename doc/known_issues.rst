@@ -73,15 +73,17 @@ Features not yet built
 Weaknesses
 ----------
 
-- The synthesized stream region wrapper meets the network clock by only
-  +98 ps (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). The worst
-  paths run in the receive side of an endpoint from a flow's window size
-  through the head-slot sum, the flow arbiter and the slot select to the
-  keep register of the read stage. The same paths have +754 ps in the flat
-  ``cld_ni_stream`` run, because the hierarchical run of the wrapper keeps
-  every module boundary. The wrapper has not been placed, and placement is
-  likely to take this margin. Holding each flow's head slot in a register
-  would take the sum off the path.
+- The synthesized stream region wrapper meets the network clock by
+  +443 ps (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). The wrapper
+  has not been placed, and placement took 339 ps from the router's margin.
+  The worst paths run in the receive side of an endpoint from a flow's held
+  head slot through the slot-ready select, the flow arbiter and the frame-end
+  select of the granted slot into the skip and head-slot registers. Holding a
+  ready flag per flow would take the slot-ready select off the path.
+- The ``rewindow`` test writes every receive window again with its own
+  value during traffic. A window that changes its base or size while its
+  flow receives is not tested, and only the held-slot assertion would see a
+  fault there.
 - The Verilator lint of each 8x8 build takes about 6.5 minutes and 4 GiB,
   because Verilator writes the logic of every router and interface instance
   out separately. Hierarchical Verilation stops with an internal error on the
