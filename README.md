@@ -132,26 +132,29 @@ Measured results against the targets of the requirements:
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
-Block timing at the ASAP7 slow corner, setup only. `cld_region_wrap_stream`
-has not been synthesized.
+Block timing at the ASAP7 slow corner, setup only. Every block was
+synthesized on the current RTL, and the timing run fails on any missing port
+delay or unconstrained endpoint.
 
 | Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
-| `cld_router`, 64-bit payload, placed | 480 MHz | 118,684 | 15,015 | -120 ps (missed) | `make place SYNTH_DESIGN=cld_syn_router_narrow` |
-| `cld_router`, 64-bit payload, netlist | 480 MHz | 118,684 | 15,015 | +219 ps | `make synth SYNTH_DESIGN=cld_syn_router_narrow` |
-| `cld_router`, full size, netlist, before the crossbar-stage table read | 480 MHz | 266,682 | 34,970 | +155 ps | `make synth SYNTH_DESIGN=cld_router` |
-| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 158,750 | 27,992 | +741 ps network, +512 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
-| `cld_ni_axi_targ` | 480 MHz | 52,887 | 7,106 | +1,243 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
-| `cld_region_wrap`, center region | 480 MHz | 453,664 | 60,619 | +1,044 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
-| `cld_cfg` | 480 MHz | 5,765 | 818 | +1,422 ps | `make synth SYNTH_DESIGN=cld_cfg` |
-| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 112,305 | 22,381 | +750 ps network, +1,045 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
+| `cld_router`, 64-bit payload, placed | 480 MHz | 104,556 | 14,043 | +6 ps | `make place SYNTH_DESIGN=cld_syn_router_narrow` |
+| `cld_router`, 64-bit payload, netlist | 480 MHz | 107,786 | 14,338 | +498 ps | `make synth SYNTH_DESIGN=cld_syn_router_narrow` |
+| `cld_router`, full size, netlist | 480 MHz | 219,507 | 32,103 | +433 ps | `make synth SYNTH_DESIGN=cld_router` |
+| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 158,291 | 27,657 | +753 ps network, +493 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
+| `cld_ni_axi_targ` | 480 MHz | 53,169 | 7,142 | +1,181 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
+| `cld_region_wrap`, center region | 480 MHz | 455,314 | 60,799 | +1,080 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
+| `cld_cfg` | 480 MHz | 5,923 | 833 | +1,410 ps | `make synth SYNTH_DESIGN=cld_cfg` |
+| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 119,431 | 22,803 | +852 ps network, +1,045 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
+| `cld_region_wrap_stream`, center region (eight endpoints, 32 `fakeram7_64x256`) | 480 MHz | 668,157 | 141,373 | +443 ps | `make synth SYNTH_DESIGN=cld_region_wrap_stream` |
 
 The router is placed at a 64-bit payload from the same RTL, because the
-full-size router does not place in reasonable time. The figures of
-`cld_ni_axi_init`, `cld_ni_axi_targ`, `cld_region_wrap`, `cld_cfg` and the
-full-size router were taken on the RTL before the code-review changes to
-resets and shared modules, and have not been repeated since. Place and route of the
-whole block (`make pnr`) has not been run.
+full-size router does not place in reasonable time. The two region wrappers
+are synthesized one module at a time. The receive TDEST node bits of
+`cld_ni_stream` copy the node strap, so they are constant at each instance,
+and the timing report names them instead of timing them. Routing, hold, the
+fast corner and place and route of the whole block (`make pnr`) have not been
+run.
 
 `make formal` proves, bounded at 10 and 9 cycles from reset, that one router
 never sends a flit without a downstream credit, never lets a credit count pass
