@@ -110,9 +110,11 @@ Features that work, each exercised by a test under `make test`:
 - the stream interface: TDEST check with discard and UNROUTE log, packets of
   up to 128 bytes with per-flow sequence numbers, window credits, a 64-slot
   receive reorder buffer in four RAM banks, 128/256-bit conversion, drain,
-  and both resets alone;
-- the APB configuration block with drain, drained status, error logs and
-  interrupts, and the register header `sw/cld_regs.h`;
+  and both resets alone. A refused packet still returns its window credit,
+  so a wrong flow setting never leaves a sender hung;
+- the APB configuration block with drain, drained status, error logs that
+  flag a second report of one node in the same cycle, and interrupts, and the
+  register header `sw/cld_regs.h`;
 - bounded proofs of credit, interleaving, flit order and escape forwarding on
   one router (`make formal`), and Murphi models of the ordering and
   reservation protocol (`make model`).
