@@ -6,7 +6,8 @@ requirements and the plan. Each of them worked concrete cases through it and
 reported only faults that could be shown with a failing case. A second reading
 of the plan against the requirements found six more cases (S1 to S6). The
 plan was changed as stated below, and every finding has a test or run that
-covers it.
+covers it. Findings D1 and D2 came from a later reading of the built stream
+design, and changed its specification.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -173,3 +174,24 @@ covers it.
        with an UNROUTE log.
      - ``router/unroutable``, ``router/unroutable_center``,
        ``top_stream_small/bad_tdest``, ``stream_net/bad_tdest``
+   * - D1
+     - A stream receiver with no enabled receive context for a source, or
+       with that flow's window elsewhere, discards the source's packets and
+       returns no credit. The sender's window never refills, its endpoint
+       never goes idle, DRAINED never reads 1, and the flow registers can
+       never be rewritten, so only a network reset repairs the setting.
+     - high
+     - A refused packet, abort packets included, still returns one window
+       credit to its source in a credit packet. Its head holds a router
+       ejection buffer until the credit packet is formed, so at most twelve
+       refusals wait at a receiver.
+     - ``top_stream_small/rx_refuse``, ``stream_net/discard``,
+       ``stream_net/refuse_window``, ``stream_net/refuse_burst``
+   * - D2
+     - A tile endpoint and an access point of one node discard frames for
+       their TDEST in the same cycle. The node passes one report, so UNROUTE
+       logs it without the overflow flag of the second.
+     - low
+     - The node's combining logic passes a second report in the same cycle
+       as a flag, and the configuration block sets overflow from it.
+     - ``top_stream_small/unroute_same_node``, ``cfg/err_log``
