@@ -120,7 +120,9 @@ Weaknesses
   ties off, such as the flush arm of a FIFO whose flush input is tied low,
   count as missed, because exclusions work on source lines. Verilator counts
   no continuous assignments, and toggle and expression coverage are not
-  collected.
+  collected. A Verilator line point is hit when its procedural block runs at
+  all, so the line figure of 100% says little, and the branch figure is the
+  one that shows untested logic.
 - Coverage lengthens the build and run of the twelve covered testbenches
   from 24.0 to 30.5 minutes on two cores (``taskset -c 0,1``, one testbench at
   a time, two compile jobs), most of it in compiling. The merge and report of
@@ -159,7 +161,15 @@ Weaknesses
   from the ports only. That each buffer case was reached (a flit that
   bypasses, a write and a read of one VC in the same cycle, a full buffer
   read and refilled) follows from the stimulus and the exact timing checks,
-  and no cover point counts it. These tests have not been run against planted faults.
+  and no cover point counts it. These tests have not been run against
+  planted faults.
+- After the stream receive changes, ``stream_net/side_reset`` no longer
+  catches mutant M37 (the flag that drops the rest of a frame cut by an
+  endpoint reset), and the row names ``stream_net/side_reset_seed2``, which
+  does. The first seed no longer reaches a cut frame on a locked flow.
+- The depth-10 router proof takes about six minutes, about twice as long
+  as before the input buffers were rewritten, and ``make formal`` allows
+  each task twenty minutes.
 - The router testbench never sends a flit with VC 6 or 7 on a present port.
   The router specification does not say what the router does with one.
 - Two access points of one node can report an unroutable destination in the
