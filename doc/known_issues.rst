@@ -166,10 +166,10 @@ Weaknesses
 - After the stream receive changes, ``stream_net/side_reset`` no longer
   catches mutant M37 (the flag that drops the rest of a frame cut by an
   endpoint reset), and the row names ``stream_net/side_reset_seed2``, which
-  does. The first seed no longer reaches a cut frame on a locked flow.
-- The depth-10 router proof takes about six minutes, about twice as long
-  as before the input buffers were rewritten, and ``make formal`` allows
-  each task twenty minutes.
+  does. Why the first seed no longer kills it has not been traced.
+- The depth-10 router proof takes about six minutes on the rewritten input
+  buffers, and ``make formal`` allows each task twenty minutes. One run on a
+  loaded machine passed the earlier ten-minute limit.
 - The router testbench never sends a flit with VC 6 or 7 on a present port.
   The router specification does not say what the router does with one.
 - Two access points of one node can report an unroutable destination in the
