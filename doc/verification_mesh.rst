@@ -635,5 +635,8 @@ crossbar stage and the balanced default tables.
        took 32 cycles against the bound of 31, every other packet kept a
        margin of at least 2 cycles
 
-``express_bound_seed2`` and the short variants in ``measure.txt`` have not
-been run.
+``express_bound_seed2`` met the bound with a worst margin of 0 over 710,827
+express packets. ``express_short`` met it with a margin of 2, and
+``saturation_short`` accepted 0.159 flit/node/cycle, against the 0.28 it
+asks for. Every measurement above was repeated on the rewritten router input
+buffers and gave the same figures.

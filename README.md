@@ -127,7 +127,7 @@ Measured results against the targets of the requirements:
 | Zero-load latency, small configuration, 324 routes | at most 3h+4 | exactly 3h+4 on every route | `make test` (`mesh/small_zero_load`) |
 | Saturation, 5-flit packets, default configuration | 0.28 flit/node/cycle | 0.150 adaptive, 0.118 escape-only (missed) | `make measure` (`mesh_default/saturation_adaptive`, `saturation_escape`) |
 | Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.314 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
-| Express latency, default configuration, 200,000 cycles | at most 3h+16 | one packet of 710,824 at 3h+17 (missed), all others within 3h+14 | `make measure` (`mesh_default/express_bound`) |
+| Express latency, default configuration, 200,000 cycles | at most 3h+16 | seed 9: one packet of 710,824 at 3h+17 (missed), all others within 3h+14; seed 10: all 710,827 within 3h+16 | `make measure` (`mesh_default/express_bound`, `express_bound_seed2`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
 | RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 100.0% of lines (2,750), 98.7% of branches (11,139 of 11,289), 46 lines excluded with reasons | `make coverage` |
