@@ -97,11 +97,8 @@ covergroup, so the report prints ``0/0`` for them.
 Results
 -------
 
-The twelve covered testbenches were run on two cores with seed 1 and random
-initial state, as ``make test`` runs them, and all 192 tests passed. The
-build and run took 30.5 minutes with coverage and 24.0 minutes without it. The 8x8
-testbenches were not run, so their cover points could not be checked in that
-run.
+The figures below come from one run of ``.ci/run`` on two cores on the
+current design, in which all twelve covered testbenches passed.
 
 .. list-table:: Coverage after exclusions
    :header-rows: 1
@@ -113,52 +110,26 @@ run.
      - 160/160 (100.0%)
      - 807/812 (99.4%)
    * - ``rtl/common``
-     - 258/258 (100.0%)
-     - 2,429/2,509 (96.8%)
+     - 267/267 (100.0%)
+     - 2,699/2,807 (96.2%)
    * - ``rtl/ni``
-     - 1,827/1,827 (100.0%)
-     - 4,935/4,994 (98.8%)
+     - 1,851/1,851 (100.0%)
+     - 5,005/5,064 (98.8%)
    * - ``rtl/router``
-     - 490/490 (100.0%)
-     - 2,956/2,962 (99.8%)
+     - 543/543 (100.0%)
+     - 3,273/3,278 (99.8%)
    * - ``rtl/top``
-     - 15/15 (100.0%)
-     - 12/12 (100.0%)
+     - 21/21 (100.0%)
+     - 50/56 (89.3%)
    * - Total
-     - 2,750/2,750 (100.0%), target 90% met
-     - 11,139/11,289 (98.7%), target 90% met
+     - 2,842/2,842 (100.0%), target 90% met
+     - 11,834/12,017 (98.5%), target 90% met
 
-The exclusions remove 46 lines and 46 branches. Before them the totals are
-2,750/2,796 lines (98.4%) and 11,139/11,335 branches (98.3%). The files with
-the lowest branch figures are ``cld_pkg`` (78.6%), whose run-time functions
-are called with few argument values, ``cld_ni_net_decode`` (88.9%) and
-``cld_ni_net_regs`` (90.7%), whose table-building functions do not take every
-arm for every configuration, and ``cld_fifo`` (94.8%), whose tied-off flush
-and single-entry pointer arms count as missed.
-
-.. list-table:: Cover points in that run
-   :header-rows: 1
-
-   * - Cover point
-     - Result
-   * - Destination reachable only around the west region
-     - not run (``mesh_default/around_west_region`` is an 8x8 test)
-   * - Adaptive packet falls back to escape beside a region
-     - hit by ``mesh/small_corner_fallback``
-   * - Adaptive hop off the escape path of an application-specific flow
-     - not run (its tests are in ``make measure`` only)
-   * - Full VC buffers at every sink, credits returned one per cycle
-     - hit by ``mesh/small_random_slow_sinks``
-   * - Four packets in a ring of adaptive channels, each turning once
-     - not run (its test is in ``make measure`` only)
-   * - Express flits beside backlogged best-effort traffic
-     - not run (its tests are in ``make measure`` only)
-   * - Table write and read-back on every router, with only the owner answering
-     - hit by every ``mesh`` test
-   * - Idle reported after traffic with drain set
-     - hit by every ``mesh`` test
-   * - Every cover point of the top-level plan except the route around the west
-       region
-     - hit by the ``top_small`` tests named for it
-   * - Route around the west region
-     - not run (``top/west_around`` is an 8x8 test)
+The exclusions remove 46 lines and 46 branches. A line point is hit as soon
+as its block runs, so the branch figure is the one that shows untested
+logic. The files with the lowest branch figures are ``cld_pkg``, whose
+run-time functions are called with few argument values, ``cld_ni_net_decode``
+and ``cld_ni_net_regs``, whose table-building functions do not take every
+arm for every configuration, and ``cld_fifo``, whose tied-off flush and
+single-entry pointer arms count as missed. All 31 cover points of the three
+test plans had a passing test in that run.

@@ -130,7 +130,7 @@ Measured results against the targets of the requirements:
 | Express latency, default configuration, 200,000 cycles | at most 3h+16 | seed 9: one packet of 710,824 at 3h+17 (missed), all others within 3h+14; seed 10: all 710,827 within 3h+16 | `make measure` (`mesh_default/express_bound`, `express_bound_seed2`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
-| RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 100.0% of lines (2,750), 98.7% of branches (11,139 of 11,289), 46 lines excluded with reasons | `make coverage` |
+| RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 100.0% of Verilator line points (2,842), 98.5% of branches (11,834 of 12,017), 46 lines excluded with reasons | `make coverage` |
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
