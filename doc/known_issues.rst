@@ -30,10 +30,11 @@ Missed targets
   least 2 cycles (``make measure``, ``mesh_default/express_bound``). The
   cause has not been traced. The second seed (``express_bound_seed2``) meets
   the bound with a margin of 0 over 710,827 packets.
-- ``.ci/run`` takes 44 minutes on two cores (``taskset -c 0,1``), against
-  the 30 minutes aimed at. The test stage takes 25 minutes of it, mostly
-  compiling the top-level testbenches, and the Verilator lint of the two 8x8
-  builds takes 9 minutes.
+- ``.ci/run`` takes 60 minutes on two cores (``taskset -c 0,1``), against
+  the 30 minutes aimed at. The test stage takes 38 minutes of it, mostly
+  compiling the testbenches, the small ones with coverage, and the Verilator
+  lint of the two 8x8 builds takes 8 minutes. The router proof takes 8
+  minutes and the mutants 5.
 
 Targets not yet measured
 ------------------------

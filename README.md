@@ -162,9 +162,9 @@ run.
 never sends a flit without a downstream credit, never lets a credit count pass
 four, never interleaves packets on an output VC, keeps body flits in order and
 sends escape and express heads on the escape port of their route. It takes
-about 3 minutes on two cores.
+about 8 minutes on two cores.
 
-`.ci/run` on two cores (`taskset -c 0,1`) passed in 2,639 s (44 minutes)
-against the 30 minutes aimed at: lint 551 s, test 1,523 s (201 tests),
-elab 26 s, formal 278 s and mutants 261 s (34 killed, 2 waived). The 8x8
-`dv/top` testbench builds in about 3.5 minutes on four cores.
+`.ci/run` on two cores (`taskset -c 0,1`) passed in 3,590 s (60 minutes)
+against the 30 minutes aimed at: lint 472 s, test 2,276 s (all testbenches,
+coverage on the small ones), coverage 8 s, elab 33 s, formal 478 s and
+mutants 323 s (34 killed, 2 waived).
