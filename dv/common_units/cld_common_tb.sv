@@ -57,6 +57,7 @@ module cld_common_tb;
   int   arb_grants [3];
   int   ram_errors [2];
   int   ram_reads  [2];
+  int   ram_gaps   [2];
 
   cld_fifo_harness #(
       .DEPTH(1)
@@ -147,7 +148,8 @@ module cld_common_tb;
       .enable(ram_on),
       .seed  (seed),
       .errors(ram_errors[0]),
-      .reads (ram_reads[0])
+      .reads (ram_reads[0]),
+      .gaps  (ram_gaps[0])
   );
 
   cld_ram_harness #(
@@ -159,7 +161,8 @@ module cld_common_tb;
       .enable(ram_on),
       .seed  (seed),
       .errors(ram_errors[1]),
-      .reads (ram_reads[1])
+      .reads (ram_reads[1]),
+      .gaps  (ram_gaps[1])
   );
 
   task automatic run_units(input string unit, input int unsigned count);
@@ -781,8 +784,10 @@ module cld_common_tb;
         run_units("ram", 20000);
         for (int i = 0; i < 2; i++) begin
           errors += ram_errors[i];
-          if (ram_reads[i] < 1000) begin
-            $error("ram %0d: only %0d reads", i, ram_reads[i]);
+          $display("[%0t] ram %0d: %0d reads checked, %0d other cycles checked for held data",
+                   $time, i, ram_reads[i], ram_gaps[i]);
+          if (ram_reads[i] < 1000 || ram_gaps[i] < 1000) begin
+            $error("ram %0d: only %0d reads and %0d other cycles", i, ram_reads[i], ram_gaps[i]);
             errors++;
           end
         end

@@ -9,7 +9,8 @@ module cld_ram_harness #(
     input  logic        enable,
     input  logic [31:0] seed,
     output int          errors,
-    output int          reads
+    output int          reads,
+    output int          gaps
 );
 
   localparam int unsigned AddrWidth = $clog2(WORDS);
@@ -22,6 +23,7 @@ module cld_ram_harness #(
   logic        [    WIDTH-1:0] model          [WORDS];
   logic        [    WIDTH-1:0] expected;
   logic                        expected_valid;
+  logic                        read_last;
   int unsigned                 fill;
   logic        [         31:0] state;
 
@@ -57,17 +59,28 @@ module cld_ram_harness #(
       addr <= '0;
       wdata <= '0;
       expected_valid = 1'b0;
+      read_last = 1'b0;
       fill = 0;
       state = seed ^ (32'hc2b2_ae35 * WORDS) ^ WIDTH;
       if (state == 0) state = 1;
     end else if (enable) begin
-      // Check held read data
-      if (expected_valid && rdata != expected) begin
+      // Check read data in the cycle after a read
+      if (read_last && rdata != expected) begin
         $error("ram %0dx%0d: read %h, expected %h", WORDS, WIDTH, rdata, expected);
         errors++;
       end
 
+      // Check that the word is not held after that cycle
+      if (!read_last && expected_valid) begin
+        gaps++;
+        if (rdata === expected) begin
+          $error("ram %0dx%0d: word %h still shown after its read cycle", WORDS, WIDTH, rdata);
+          errors++;
+        end
+      end
+
       // Apply the request to the model
+      read_last = req && !we;
       if (req && we) begin
         model[addr] = wdata;
       end else if (req) begin

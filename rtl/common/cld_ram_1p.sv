@@ -18,12 +18,10 @@ module cld_ram_1p #(
   localparam bit UseMacro = 1'b0;
 `endif
 
+  logic [WIDTH-1:0] read_word;
+
   if (UseMacro) begin : gen_macro
 `ifdef CLD_ASAP7_MACROS
-    logic [WIDTH-1:0] macro_rdata;
-    logic [WIDTH-1:0] held_q;
-    logic read_q;
-
     // The macro has no write mask, so whole words are written
     fakeram7_64x256 u_macro (
         .clk    (clk_i),
@@ -31,20 +29,8 @@ module cld_ram_1p #(
         .we_in  (we_i),
         .addr_in(addr_i),
         .wd_in  (wdata_i),
-        .rd_out (macro_rdata)
+        .rd_out (read_word)
     );
-
-    // Hold the last read word
-    // The macro defines its output only in the cycle after a read, while this wrapper keeps
-    // read data until the next read. The flag needs no reset because it follows the request.
-    always_ff @(posedge clk_i) begin
-      read_q <= req_i && !we_i;
-      if (read_q) begin
-        held_q <= macro_rdata;
-      end
-    end
-
-    assign rdata_o = read_q ? macro_rdata : held_q;
 `endif
   end else begin : gen_model
     logic [WIDTH-1:0] memory_q[WORDS];
@@ -61,10 +47,40 @@ module cld_ram_1p #(
       end
     end
 
-    assign rdata_o = rdata_q;
+    assign read_word = rdata_q;
   end
 
-`ifndef SYNTHESIS
+`ifdef SYNTHESIS
+  assign rdata_o = read_word;
+`else
+  // Hide read data outside the cycle after a read
+  // The macro defines its output only in that cycle, so simulation drives X at other times,
+  // and a fresh random word each cycle in Verilator, which has no X.
+  logic read_q;
+  logic [WIDTH-1:0] noise;
+
+  always_ff @(posedge clk_i) begin
+    read_q <= req_i && !we_i;
+  end
+
+`ifdef VERILATOR
+  localparam int unsigned NoiseWords = (WIDTH + 31) / 32;
+
+  logic [NoiseWords-1:0][31:0] noise_q;
+
+  for (genvar i = 0; i < NoiseWords; i++) begin : gen_noise
+    always_ff @(posedge clk_i) begin
+      noise_q[i] <= $urandom();
+    end
+  end
+
+  assign noise = WIDTH'(noise_q);
+`else
+  assign noise = 'x;
+`endif
+
+  assign rdata_o = read_q ? read_word : noise;
+
   // Assertions
   assert property (@(posedge clk_i) !$isunknown(req_i))
   else $error("cld_ram_1p: unknown request");

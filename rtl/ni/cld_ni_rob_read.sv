@@ -341,6 +341,7 @@ module cld_ni_rob_read
   logic [PipePtrWidth-1:0] pipe_read_q;
   logic [PipePtrWidth:0] pipe_count_q;
   logic [SLOTS-1:0] pipe_holds;
+  logic [WordsPerBlock-1:0] bank_read_q;
 
   // Track arrived words for the checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,6 +354,15 @@ module cld_ni_rob_read
       if (cur_finish) begin
         words_seen_q[cur_slot_q] <= '0;
       end
+    end
+  end
+
+  // Note the banks read in the last cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_read_q <= '0;
+    end else begin
+      bank_read_q <= bank_read;
     end
   end
 
@@ -400,6 +410,10 @@ module cld_ni_rob_read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue && !cur_local_q |-> words_seen_q[cur_slot_q][cur_word])
   else $error("cld_ni_rob_read: slot read before its word arrived");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   form_valid_q && !form_local_q |-> bank_read_q[form_word_q])
+  else $error("cld_ni_rob_read: read data taken outside the cycle after its bank read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> complete_i[load_slot])
   else $error("cld_ni_rob_read: slot loaded before it was complete");

@@ -222,6 +222,16 @@ module cld_ni_stream_rx_read
 `ifndef SYNTHESIS
   // Assertions
   logic [StreamSlots-1:0][WordsPerBlock-1:0] words_seen_q;
+  logic [WordsPerBlock-1:0] bank_read_q;
+
+  // Note the banks read in the last cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_read_q <= '0;
+    end else begin
+      bank_read_q <= bank_read;
+    end
+  end
 
   // Track arrived words for the checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,6 +250,10 @@ module cld_ni_stream_rx_read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    |bank_read |-> words_seen_q[cur_slot_q][cur_word_q])
   else $error("cld_ni_stream_rx_read: slot read before its word arrived");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   form_valid_q && !form_abort_q |-> bank_read_q[form_word_q])
+  else $error("cld_ni_stream_rx_read: read data taken outside the cycle after its bank read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_valid_i && cur_valid_q |-> write_slot_i != cur_slot_q)
