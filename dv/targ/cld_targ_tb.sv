@@ -223,6 +223,15 @@ module cld_targ_tb;
     return -1;
   endfunction
 
+  function automatic int port_link_count(input int port);
+    int count;
+    count = 0;
+    for (int link = 0; link < active_links(); link++) begin
+      if (link_port(link) == port) count++;
+    end
+    return count;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scoreboard
 
@@ -531,6 +540,8 @@ module cld_targ_tb;
   int r_turn[NumPorts];
   bit hold_responses;
   bit interleave_mode;
+  bit idle_noise;
+  int idle_known_ids;
   bit ar_block;
   int ar_stall;
   int aw_stall;
@@ -590,6 +601,37 @@ module cld_targ_tb;
           fail($sformatf("port %0d handshake signal asserted in reset", port));
         end
       end else begin
+        // Check that the mux holds RREADY and BREADY low while no response is shown
+        if (wrap_mode && !region_rsp[port].r_valid && req.r_ready) begin
+          fail($sformatf("port %0d RREADY high with RVALID low, RID %h", port,
+                         region_rsp[port].r.id));
+        end
+        if (wrap_mode && !region_rsp[port].b_valid && req.b_ready) begin
+          fail($sformatf("port %0d BREADY high with BVALID low, BID %h", port,
+                         region_rsp[port].b.id));
+        end
+        if (!region_rsp[port].r_valid &&
+            int'(region_rsp[port].r.id[RegionIdWidth-1:TargIdWidth]) < port_link_count(port)) begin
+          idle_known_ids++;
+        end
+        if (!region_rsp[port].b_valid &&
+            int'(region_rsp[port].b.id[RegionIdWidth-1:TargIdWidth]) < port_link_count(port)) begin
+          idle_known_ids++;
+        end
+
+        // Show random response fields while no response is valid
+        // Later assignments in this cycle replace them when a response is shown.
+        if (idle_noise && !(region_rsp[port].r_valid && !req.r_ready)) begin
+          region_rsp[port].r.id <= RegionIdWidth'(next_random());
+          region_rsp[port].r.data <= {8{next_random()}};
+          region_rsp[port].r.resp <= 2'(next_random());
+          region_rsp[port].r.last <= 1'(next_random());
+        end
+        if (idle_noise && !(region_rsp[port].b_valid && !req.b_ready)) begin
+          region_rsp[port].b.id <= RegionIdWidth'(next_random());
+          region_rsp[port].b.resp <= 2'(next_random());
+        end
+
         // Address channels
         if (req.ar_valid && region_rsp[port].ar_ready) begin
           if (!ar_expect.exists(req.ar.addr)) begin
@@ -1111,6 +1153,13 @@ module cld_targ_tb;
       "read_stream": test_stream();
       "reset": test_reset();
       "wrap_random": test_random(4000);
+      "wrap_idle_noise": begin
+        idle_noise = 1'b1;
+        test_random(4000);
+        $display("%s: %0d idle R and B cycles with an ID naming a target", test_name,
+                 idle_known_ids);
+        if (idle_known_ids < 1000) fail("too few idle cycles with an RID or BID naming a target");
+      end
       "wrap_errors": test_errors();
       "wrap_qos": test_wrap_qos();
       "wrap_round_robin": test_wrap_round_robin();

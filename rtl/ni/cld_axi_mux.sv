@@ -277,8 +277,11 @@ module cld_axi_mux
     out_req_o.aw_valid = aw_valid;
     out_req_o.w = w_head;
     out_req_o.w_valid = w_valid;
-    out_req_o.r_ready = r_known && in_req_i[r_sel].r_ready;
-    out_req_o.b_ready = b_known && in_req_i[b_sel].b_ready;
+
+    // Gate the ready of the named target with VALID
+    // The ID is meaningless while VALID is low, and a region may drive it unknown then.
+    out_req_o.r_ready = out_rsp_i.r_valid && r_known && in_req_i[r_sel].r_ready;
+    out_req_o.b_ready = out_rsp_i.b_valid && b_known && in_req_i[b_sel].b_ready;
   end
 
 `ifndef SYNTHESIS
@@ -305,6 +308,14 @@ module cld_axi_mux
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_rsp_i.b_valid |-> b_known)
   else $error("cld_axi_mux: B id names no input");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !out_rsp_i.r_valid |-> !out_req_o.r_ready)
+  else $error("cld_axi_mux: RREADY high with RVALID low");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !out_rsp_i.b_valid |-> !out_req_o.b_ready)
+  else $error("cld_axi_mux: BREADY high with BVALID low");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_grant) && $onehot0(aw_grant))
   else $error("cld_axi_mux: grant not one-hot");
