@@ -183,7 +183,10 @@ The AXI ID carries the access point and the target's tracking entry. Bits
 [4:0] are the entry, and bits [7:5] are the position of the access point
 among those that the port serves. W beats follow AW order, and the beats of a
 write may be offered before its AW has been accepted, as AXI4 allows. RREADY
-and BREADY depend combinationally on RID and BID.
+is low while RVALID is low, and BREADY is low while BVALID is low, whatever
+RID and BID show then, including unknown values. While VALID is high, READY
+depends combinationally on the ID, because it is the ready of the target that
+the ID names.
 
 A region slave must meet these rules.
 

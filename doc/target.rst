@@ -154,10 +154,13 @@ assertion on this. Apart from that, responses of different IDs may come in
 any order, and the slave may stall any channel for any time. The slave is
 in the network clock domain and must be reset with the network reset.
 
-Note that RREADY and BREADY of a port depend combinationally on RID and BID,
-because the mux passes the ready of the target that the ID names. The slave
-must therefore not make RVALID or BVALID depend on the ready of the same
-cycle, which AXI4 forbids anyway.
+The mux drives RREADY and BREADY low while RVALID and BVALID are low, so the
+slave may drive any ID, even an unknown one, while it shows no response. With
+VALID high, READY is the ready of the target that the ID names and depends
+combinationally on RVALID, RID, BVALID and BID. The slave must therefore not
+make RVALID or BVALID depend on the ready of the same cycle, which AXI4
+forbids anyway. Assertions in the mux check that READY stays low while VALID
+is low.
 
 Ordering
 --------
@@ -255,7 +258,8 @@ word's response are functions of the address, so each read response is
 predicted from its request alone. The region model checks each AR, AW and W
 beat against the request that was sent, including the ID prefix, and answers
 in random order across IDs. Tests named ``wrap_`` run the wrapper for region
-1 of the default configuration. All other tests run one target. Every test
+1 of the default configuration, and there the region model also fails a test
+when RREADY or BREADY is high while RVALID or BVALID is low. All other tests run one target. Every test
 runs from random initial state with assertions on, on a fixed seed, and stops
 with a failure when nothing has been answered for 5,000 cycles.
 
@@ -290,6 +294,10 @@ with a failure when nothing has been answered for 5,000 cycles.
    * - ``reset``, ``wrap_reset``
      - Three resets under traffic, each followed by a request at the first
        edge out of reset, then more traffic
+   * - ``wrap_idle_noise``
+     - As ``wrap_random``, with a random RID, BID and payload in every cycle in
+       which the region shows no response. At least 1,000 such cycles must
+       name a target of the port.
    * - ``wrap_qos``
      - Reads with AxQOS 1, 5 and 9 parked at the three targets of port 0
        leave in non-increasing AxQOS order
@@ -297,7 +305,7 @@ with a failure when nothing has been answered for 5,000 cycles.
      - With equal AxQOS, every three consecutive ARs come from three
        different targets
 
-All 21 runs of the test list pass, and the read stream measures 0.800 beats
+All 22 runs of the test list pass, and the read stream measures 0.800 beats
 and 1.000 flits per cycle. Verilator line coverage over the whole list reaches
 every line and branch of the target, the mux and their submodules. The only
 lines of the wrapper left uncovered are its two elaboration-time functions,
