@@ -403,8 +403,30 @@ chunks are never packed together. The fields of an entry are set as follows:
 
 Fields of an absent second beat are zero. The output can send one entry per
 cycle. The read engine (``cld_ni_rob_read``) reads a word from its RAM in one
-cycle and forms the entry in the next. A response word written in the same cycle to the same RAM takes
-precedence and the read engine waits one cycle.
+cycle and forms the entry in the next. A response word written in the same
+cycle to the same RAM takes precedence and the read engine waits one cycle.
+
+RAM banks
+~~~~~~~~~
+
+Each bank is a ``cld_ram_1p`` of 64 words of 256 bits. A request with the
+write enable low reads one word, and its data is valid only in the cycle after
+that request. With ``CLD_ASAP7_MACROS`` defined, as ``make synth`` does, the
+bank is the ASAP7 macro ``fakeram7_64x256`` and the wrapper passes the macro
+output straight through,
+with no register of its own. Without it, the bank is an array of flops. The
+``ram_macro`` testbench runs the wrapper on a simulation model of the macro,
+and every other testbench uses the array.
+
+In simulation the wrapper drives its read data unknown in every other cycle,
+because the macro defines its output only in the cycle after a read. Under
+Verilator, which has no unknown values, it drives a fresh random word in those
+cycles instead, so a user that took data late would receive a wrong word. The
+read engines of this reorder buffer and of the stream receiver take read data
+only in the cycle after their bank read, and each carries an assertion of
+that. ``common_units/ram_random`` and ``ram_macro/ram_random`` check the data
+in the cycle after every read and fail if a word is still shown after that
+cycle.
 
 Write entries
 ~~~~~~~~~~~~~
