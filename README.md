@@ -143,11 +143,11 @@ delay or unconstrained endpoint.
 | `cld_router`, 64-bit payload, placed | 480 MHz | 104,556 | 14,043 | +6 ps | `make place SYNTH_DESIGN=cld_syn_router_narrow` |
 | `cld_router`, 64-bit payload, netlist | 480 MHz | 107,786 | 14,338 | +498 ps | `make synth SYNTH_DESIGN=cld_syn_router_narrow` |
 | `cld_router`, full size, netlist | 480 MHz | 219,507 | 32,103 | +433 ps | `make synth SYNTH_DESIGN=cld_router` |
-| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 158,291 | 27,657 | +753 ps network, +493 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
+| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 154,392 | 27,089 | +713 ps network, +494 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
 | `cld_ni_axi_targ` | 480 MHz | 53,169 | 7,142 | +1,181 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
 | `cld_region_wrap`, center region | 480 MHz | 455,314 | 60,799 | +1,080 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
 | `cld_cfg` | 480 MHz | 5,923 | 833 | +1,410 ps | `make synth SYNTH_DESIGN=cld_cfg` |
-| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 119,431 | 22,803 | +852 ps network, +1,045 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
+| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 116,324 | 22,253 | +912 ps network, +1,062 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
 | `cld_region_wrap_stream`, center region (eight endpoints, 32 `fakeram7_64x256`) | 480 MHz | 668,157 | 141,373 | +443 ps | `make synth SYNTH_DESIGN=cld_region_wrap_stream` |
 
 The router is placed at a 64-bit payload from the same RTL, because the
