@@ -603,32 +603,36 @@ module cld_targ_tb;
       end else begin
         // Check that the mux holds RREADY and BREADY low while no response is shown
         if (wrap_mode && !region_rsp[port].r_valid && req.r_ready) begin
-          fail($sformatf("port %0d RREADY high with RVALID low, RID %h", port,
-                         region_rsp[port].r.id));
+          fail($sformatf("port %0d RREADY high with RVALID low, RID %h", port, region_rsp[port].r.id
+               ));
         end
         if (wrap_mode && !region_rsp[port].b_valid && req.b_ready) begin
-          fail($sformatf("port %0d BREADY high with BVALID low, BID %h", port,
-                         region_rsp[port].b.id));
+          fail($sformatf("port %0d BREADY high with BVALID low, BID %h", port, region_rsp[port].b.id
+               ));
         end
         if (!region_rsp[port].r_valid &&
-            int'(region_rsp[port].r.id[RegionIdWidth-1:TargIdWidth]) < port_link_count(port)) begin
+            int'(region_rsp[port].r.id[RegionIdWidth-1:TargIdWidth]) < port_link_count(
+                port
+            )) begin
           idle_known_ids++;
         end
         if (!region_rsp[port].b_valid &&
-            int'(region_rsp[port].b.id[RegionIdWidth-1:TargIdWidth]) < port_link_count(port)) begin
+            int'(region_rsp[port].b.id[RegionIdWidth-1:TargIdWidth]) < port_link_count(
+                port
+            )) begin
           idle_known_ids++;
         end
 
         // Show random response fields while no response is valid
         // Later assignments in this cycle replace them when a response is shown.
         if (idle_noise && !(region_rsp[port].r_valid && !req.r_ready)) begin
-          region_rsp[port].r.id <= RegionIdWidth'(next_random());
+          region_rsp[port].r.id   <= RegionIdWidth'(next_random());
           region_rsp[port].r.data <= {8{next_random()}};
           region_rsp[port].r.resp <= 2'(next_random());
           region_rsp[port].r.last <= 1'(next_random());
         end
         if (idle_noise && !(region_rsp[port].b_valid && !req.b_ready)) begin
-          region_rsp[port].b.id <= RegionIdWidth'(next_random());
+          region_rsp[port].b.id   <= RegionIdWidth'(next_random());
           region_rsp[port].b.resp <= 2'(next_random());
         end
 

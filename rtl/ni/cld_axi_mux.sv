@@ -309,12 +309,10 @@ module cld_axi_mux
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_rsp_i.b_valid |-> b_known)
   else $error("cld_axi_mux: B id names no input");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !out_rsp_i.r_valid |-> !out_req_o.r_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_rsp_i.r_valid |-> !out_req_o.r_ready)
   else $error("cld_axi_mux: RREADY high with RVALID low");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !out_rsp_i.b_valid |-> !out_req_o.b_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_rsp_i.b_valid |-> !out_req_o.b_ready)
   else $error("cld_axi_mux: BREADY high with BVALID low");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_grant) && $onehot0(aw_grant))
