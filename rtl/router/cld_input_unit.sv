@@ -34,6 +34,10 @@ module cld_input_unit
     input cld_vc_t   [NumVcs-1:0] alloc_vc_i,
     input logic      [NumVcs-1:0] wait_i,
 
+    // Flit on VC 6 or 7, dropped at the input register
+    output logic          bad_vc_o,
+    output cld_endpoint_t bad_vc_dst_o,
+
     output logic idle_o
 );
 
@@ -102,6 +106,12 @@ module cld_input_unit
     in_q.head  = in_head_q;
     in_q.tail  = in_tail_q;
   end
+
+  // Drop a flit on a VC above the last
+  // It is written to no buffer and gets no credit, because the sender keeps no credit count
+  // for such a VC. The router reports it as a route error.
+  assign bad_vc_o = in_q.valid && (in_q.vc >= cld_vc_t'(NumVcs));
+  assign bad_vc_dst_o = cld_endpoint_t'(in_q.payload[EndpointWidth-1:0]);
 
   // Buffer each VC
   // Every arriving flit is written, even one that is bypassed and leaves at once, so the
@@ -249,7 +259,7 @@ module cld_input_unit
   assign out_vc_o     = out_vc_q;
   assign wait_count_o = wait_count_q;
   assign credit_o     = credit_q;
-  assign idle_o       = !in_q.valid && (buffer_valid == '0);
+  assign idle_o       = (in_here == '0) && (buffer_valid == '0);
 
 `ifndef SYNTHESIS
   // Track packets open at the input register

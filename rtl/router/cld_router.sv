@@ -50,6 +50,8 @@ module cld_router
   cld_vc_t        [NumPorts-1:0][NumVcs-1:0]                    out_vc;
   logic           [NumPorts-1:0][NumVcs-1:0][PatienceWidth-1:0] wait_count;
   logic           [NumPorts-1:0]                                input_idle;
+  logic           [NumPorts-1:0]                                bad_vc;
+  cld_endpoint_t  [NumPorts-1:0]                                bad_vc_dst;
 
   // Heads and their output VC requests
   logic           [NumPorts-1:0][NumVcs-1:0]                    head_waiting;
@@ -96,6 +98,8 @@ module cld_router
   logic           [NumPorts-1:0]                                error_port;
   cld_route_err_t                                               route_err_d;
   cld_route_err_t                                               route_err_q;
+  cld_route_err_t                                               bad_err_d;
+  cld_route_err_t                                               bad_err_q;
   cld_route_err_t                                               route_err_out;
   logic                                                         idle_q;
 
@@ -158,6 +162,8 @@ module cld_router
         .alloc_port_i(vc_req_port[p]),
         .alloc_vc_i(vc_req_vc[p]),
         .wait_i(head_routable[p] & ~vc_gnt[p]),
+        .bad_vc_o(bad_vc[p]),
+        .bad_vc_dst_o(bad_vc_dst[p]),
         .idle_o(input_idle[p])
     );
   end
@@ -325,16 +331,34 @@ module cld_router
     route_err_d.node = route_err_d.valid ? node_id_i : '0;
   end
 
+  // Report a flit on VC 6 or 7, lowest port first
+  always_comb begin
+    bad_err_d = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (bad_vc[p]) begin
+        bad_err_d.valid = 1'b1;
+        bad_err_d.in_port = cld_port_t'(p);
+        bad_err_d.dst = bad_vc_dst[p];
+        bad_err_d.rsp_class = 1'b1;
+      end
+    end
+    bad_err_d.node = bad_err_d.valid ? node_id_i : '0;
+  end
+
   // Register the report twice, so it appears in the cycle a routable head would have
   // reached the output link.
+  // A flit on VC 6 or 7 joins after the first register to stay off the switch grant path,
+  // and gives way to a head sunk in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       route_err_q   <= '0;
+      bad_err_q     <= '0;
       route_err_out <= '0;
       idle_q        <= 1'b0;
     end else begin
       route_err_q   <= route_err_d;
-      route_err_out <= route_err_q;
+      bad_err_q     <= bad_err_d;
+      route_err_out <= route_err_q.valid ? route_err_q : bad_err_q;
       idle_q        <= (input_idle == '1) && outputs_idle;
     end
   end
