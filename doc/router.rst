@@ -286,6 +286,34 @@ the packet at one per cycle, returns their credits, and reports the head on
 At most one unroutable head is sunk per cycle, so every one is reported. Body
 flits of a sunk packet are consumed without a report.
 
+Flits on VC 6 and 7
+~~~~~~~~~~~~~~~~~~~
+
+The ``vc`` field has three bits, but only VC 0 to 5 exist. No source in this
+design sends on VC 6 or 7, because the interfaces inject on fixed VCs and VC
+allocation grants only existing VCs. Such a flit can therefore only come from
+a fault on the link or from a sender outside the design at the ``cld_mesh``
+ports.
+
+A router drops every flit on VC 6 or 7 that arrives on a present port, head or
+body, in the cycle it is in the input register. The flit is written to no
+buffer, changes no VC state, leaves on no output and does not hold ``idle_o``
+low. No credit is returned for it, because a sender keeps credit counts for VC
+0 to 5 only and a credit naming VC 6 or 7 would have no count to go to.
+
+Each such flit is reported on ``route_err_o`` with the timing of an unroutable
+head. ``in_port`` names its input port, ``dst`` holds payload bits [8:0]
+whether or not the flit is a head, and ``rsp_class`` is 1. One report leaves
+per cycle. When a head is sunk in the same cycle, only the head is reported.
+Otherwise the lowest-numbered port with such a flit is reported, and the
+others of that cycle are dropped without a report.
+
+The router tests ``bad_vc``, ``bad_vc_access_point`` and ``bad_vc_edge`` send
+such flits on free inputs among random traffic, then on every present input
+in one cycle, then beside an unroutable head. They check that the other
+traffic is delivered, that no credit comes back for such a flit and that
+exactly the reports above appear, each at its cycle.
+
 Output VC selection
 -------------------
 

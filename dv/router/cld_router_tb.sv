@@ -53,6 +53,12 @@ module cld_router_tb;
   } flit_record_t;
 
   typedef struct {
+    int port;
+    cld_endpoint_t dst;
+    longint sent;
+  } bad_flit_t;
+
+  typedef struct {
     longint in_sent;
     longint in_credit;
     longint out_flits;
@@ -174,6 +180,12 @@ module cld_router_tb;
   logic [NumPorts-1:0] port_mask;
   longint reset_released_at;
   longint reset_started_at;
+  bad_flit_t bad_queue[$];
+  int bad_rate;
+  longint bad_all_at;
+  int bad_sent;
+  int bad_reported;
+  int bad_hidden;
 
   // Report and stop
 
@@ -343,6 +355,7 @@ module cld_router_tb;
     end
     cfg_queue.delete();
     sink_queue.delete();
+    bad_queue.delete();
     for (int i = 0; i < 4; i++) cfg_expect_valid[i] = 1'b0;
     first_live_id = packet_count;
     done_count = 0;
@@ -660,6 +673,25 @@ module cld_router_tb;
         break;
       end
     end
+
+    // Otherwise match the oldest flit sent on VC 6 or 7
+    if (!found && bad_queue.size() > 0 && int'(route_err.in_port) == bad_queue[0].port &&
+        route_err.dst == bad_queue[0].dst && route_err.rsp_class == 1'b1) begin
+      found = 1'b1;
+      if (route_err.node != node_id)
+        fail($sformatf("route error names node %0d, expected %0d", route_err.node, node_id));
+      if (now - bad_queue[0].sent != HopLatency)
+        fail_once("bad VC report cycle", $sformatf(
+                  "route error for the VC 6 or 7 flit on input %0d came %0d cycles after it, expected %0d",
+                  bad_queue[0].port,
+                  now - bad_queue[0].sent,
+                  HopLatency
+                  ));
+      if (trace) $display("[%0d] route error for the flit on input %0d", now, bad_queue[0].port);
+      void'(bad_queue.pop_front());
+      bad_reported++;
+      last_progress = now;
+    end
     if (!found)
       fail($sformatf(
            "unexpected route error: input %0d destination %0d.%0d class %0d",
@@ -856,6 +888,12 @@ module cld_router_tb;
     int id;
     int index;
     bit blocked[NumVcs];
+    int bad_port;
+    bit sink_head;
+    bad_flit_t bad_now[$];
+    cld_flit_t drive[NumPorts];
+    bad_port  = (bad_rate > 0 && pick(1000) < bad_rate) ? pick(NumPorts) : -1;
+    sink_head = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       flit = '0;
 
@@ -866,7 +904,7 @@ module cld_router_tb;
           flit = {flit, 32'(next_random())};
           flit.valid = 1'b1;
         end
-        in_flit[p] <= flit;
+        drive[p] = flit;
         continue;
       end
 
@@ -913,6 +951,7 @@ module cld_router_tb;
         if (flit.head) begin
           packets[id].head_in = now;
           if (packets[id].sink) sink_queue.push_back(id);
+          if (packets[id].sink) sink_head = 1'b1;
         end
         if (flit.tail) packets[id].tail_in = now;
         in_fifo[p][vc].push_back('{id: id, index: index, sent: now});
@@ -936,7 +975,31 @@ module cld_router_tb;
         if (flit.tail) current[p][vc] = -1;
         else next_flit[p][vc]++;
       end
-      in_flit[p] <= flit;
+      drive[p] = flit;
+    end
+
+    // Send flits on VC 6 or 7 where no packet flit goes
+    // Random ones wait while a sunk head is unreported, because a head sunk under load may
+    // meet them in any later cycle. Directed ones are sent at zero load.
+    if (sink_queue.size() > 0) bad_port = -1;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (present[p] && !drive[p].valid && (p == bad_port || now == bad_all_at)) begin
+        for (int word = 0; word < $bits(cld_flit_t) / 32 + 1; word++)
+        drive[p] = {drive[p], 32'(next_random())};
+        drive[p].valid = 1'b1;
+        drive[p].vc = cld_vc_t'(NumVcs + pick(2));
+        bad_now.push_back('{port: p, dst: cld_endpoint_t'(drive[p].payload[EndpointWidth-1:0]),
+                          sent: now});
+        bad_sent++;
+        if (trace) $display("[%0d] in %0d: flit on VC %0d", now, p, drive[p].vc);
+      end
+      in_flit[p] <= drive[p];
+    end
+
+    // Expect one report per cycle, none beside a sunk head, else the lowest port's
+    if (bad_now.size() > 0) begin
+      if (!sink_head) bad_queue.push_back(bad_now[0]);
+      bad_hidden += bad_now.size() - (sink_head ? 0 : 1);
     end
   endtask
 
@@ -1024,7 +1087,7 @@ module cld_router_tb;
   // Program tasks
 
   function automatic bit all_quiet();
-    if (cfg_queue.size() > 0 || sink_queue.size() > 0) return 1'b0;
+    if (cfg_queue.size() > 0 || sink_queue.size() > 0 || bad_queue.size() > 0) return 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       if (pending[p].size() > 0) return 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
@@ -1656,6 +1719,69 @@ module cld_router_tb;
       end
     end
     if (sunk_count == 0) fail("no packet was sunk");
+  endtask
+
+  // Drop flits on VC 6 and 7 and report each, one per cycle, behind a sunk head
+  task automatic test_bad_vc(int total);
+    int port;
+    int dest;
+    int id;
+    int input_ports[$];
+    cld_vc_t vc;
+    load_tables(0);
+    for (int p = 0; p < NumPorts; p++) if (present[p]) input_ports.push_back(p);
+
+    $display(
+        "[%0d] random traffic, and in 20%% of cycles a flit on VC 6 or 7 on one input if it is free",
+        cycle);
+    bad_rate = 200;
+    for (int i = 0; i < total; i++) begin
+      do port = pick(NumPorts); while (!present[port]);
+      vc = cld_vc_t'(pick(NumVcs));
+      void'(send_packet(port, vc, pick_destination(port, vc, 1'b0), 1 + pick(5)));
+      if (i % 50 == 49) run_cycles(pick(40));
+    end
+    wait_quiet("traffic with flits on VC 6 and 7");
+    bad_rate = 0;
+    wait_quiet("the last flits on VC 6 and 7");
+    $display("[%0d] %0d such flits sent, %0d reported", cycle, bad_sent, bad_reported);
+    if (bad_reported < 100) fail("too few flits on VC 6 and 7 were reported");
+
+    $display("[%0d] such a flit on every present input in one cycle", cycle);
+    for (int round = 0; round < 10; round++) begin
+      bad_all_at = cycle + 2;
+      wait_until(bad_all_at + 1);
+      wait_quiet("flits on VC 6 and 7 on every input");
+    end
+    if (bad_hidden == 0) fail("no cycle had two flits on VC 6 or 7");
+
+    $display("[%0d] such flits in the cycle an unroutable head is sunk", cycle);
+    drain = 1'b1;
+    dest  = (int'(node_id) + 1) % int'(MaxNodes);
+    while (!node_live(CFG, dest) || dest == int'(node_id)) dest = (dest + 1) % int'(MaxNodes);
+    write_entry(node_id, dest, '0);
+    cfg_flush();
+    drain = 1'b0;
+    send_rate = 1000;
+    exact_report = 1'b1;
+    for (int round = 0; round < 10; round++) begin
+      port = input_ports[round%input_ports.size()];
+      vc   = cld_vc_t'(pick(NumVcs));
+      id   = send_packet(port, vc, endpoint(dest, PortLocal), 1, cycle + 2);
+      if (!packets[id].sink) fail("the cleared entry should sink the packet");
+      bad_all_at = cycle + 2;
+      wait_until(bad_all_at + 1);
+      wait_quiet("flits on VC 6 and 7 beside an unroutable head");
+      if (packets[id].head_in != bad_all_at)
+        fail($sformatf(
+             "unroutable head went in at %0d, not with the flits at %0d",
+             packets[id].head_in,
+             bad_all_at
+             ));
+    end
+    exact_report = 1'b0;
+    $display("[%0d] %0d flits on VC 6 and 7 sent, %0d reported, %0d left unreported as specified",
+             cycle, bad_sent, bad_reported, bad_hidden);
   endtask
 
   // Reset in mid-traffic, then use the router in the first cycle after it
@@ -2425,6 +2551,11 @@ module cld_router_tb;
     exact_flit_latency = 1'b0;
     turn_checked = 0;
     timed_heads = 0;
+    bad_rate = 0;
+    bad_all_at = -1;
+    bad_sent = 0;
+    bad_reported = 0;
+    bad_hidden = 0;
     reset_released_at = 0;
     for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -2483,6 +2614,10 @@ module cld_router_tb;
       "adaptive_reuse": test_adaptive_reuse(1'b0, value);
       "patience_held": test_adaptive_reuse(1'b1, value);
       "unroutable": test_unroutable();
+      "bad_vc": begin
+        if (!$value$plusargs("packets=%d", count)) count = 1500;
+        test_bad_vc(count);
+      end
       "reset": test_reset();
       "bypass": test_bypass();
       "credit_toggle": begin
