@@ -103,11 +103,6 @@ Weaknesses
   FIFO's Gray pointers have no asynchronous reset. The handshake clears them
   before either side opens, because a reset-time clear would move a pointer
   under the other side's open synchronizer.
-- In synthesis the RAM wrapper holds each macro's read data in a 256-bit
-  register, because the ASAP7 macro defines its output only in the cycle
-  after a read. The reorder buffer uses read data only in that cycle, so the
-  1,024 hold flops of each initiator could go if the wrapper's rule were
-  relaxed to match the macro.
 - The reorder-buffer case ``rob_list_same_cycle`` reaches an append and a
   pop of a one-entry list in the same cycle only through a fixed wait after
   the answer, so a change in the read engine's latency would make it miss
@@ -134,9 +129,6 @@ Weaknesses
   testbench calls it at run time. That testbench's coverage data holds no
   point in ``cld_pkg`` at all, and the cause has not been traced. The function
   is excluded because the RTL calls it only at elaboration.
-- RREADY and BREADY of the region AXI multiplexer follow the RID and BID
-  inputs, so they are unknown whenever a region drives unknown IDs, even with
-  RVALID and BVALID low.
 - A stream receiver holds the router's ejection buffer of each refused
   packet's head until it has formed that packet's credit packet, and sends
   one credit packet per refused packet. A steady stream of refused packets
@@ -172,8 +164,15 @@ Weaknesses
 - The depth-10 router proof takes about six minutes on the rewritten input
   buffers, and ``make formal`` allows each task twenty minutes. One run on a
   loaded machine passed the earlier ten-minute limit.
-- The router testbench never sends a flit with VC 6 or 7 on a present port.
-  The router specification does not say what the router does with one.
+- A router reports one flit on VC 6 or 7 per cycle, and none in a cycle in
+  which it sinks an unroutable head. The others of that cycle are dropped
+  without a report, so they set neither the ROUTE_ERR overflow flag nor the
+  interrupt. ``router/bad_vc`` checks this rule, but the configuration block
+  is not tested with such flits.
+- The region multiplexer holds RREADY and BREADY low while RVALID and BVALID
+  are low. Verilator has no unknown values, so ``targ/wrap_idle_noise`` checks
+  this with random IDs, and the unknown-ID case itself is left to the
+  gate-level test, which has not been run.
 - Two access points of one node can report an unroutable destination in the
   same cycle only where one router borders two regions. Neither shipped
   configuration has such a router, so that case is not tested.
