@@ -134,9 +134,13 @@ Measured results against the targets of the requirements:
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
-Block timing at the ASAP7 slow corner, setup only. Every block was
-synthesized on the current RTL, and the timing run fails on any missing port
-delay or unconstrained endpoint.
+Block timing at the ASAP7 slow corner, setup only. The timing run fails on
+any missing port delay or unconstrained endpoint. The two interface rows were
+synthesized on the current RTL. The router and region wrapper rows predate
+three later changes: the RAM wrapper no longer holds read data (1,024 fewer
+flops per endpoint of `cld_region_wrap_stream`), the region multiplexer gates
+RREADY and BREADY with VALID, and the router reports flits on VC 6 and 7
+through one more report register.
 
 | Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
