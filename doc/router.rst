@@ -301,12 +301,13 @@ buffer, changes no VC state, leaves on no output and does not hold ``idle_o``
 low. No credit is returned for it, because a sender keeps credit counts for VC
 0 to 5 only and a credit naming VC 6 or 7 would have no count to go to.
 
-Each such flit is reported on ``route_err_o`` with the timing of an unroutable
-head. ``in_port`` names its input port, ``dst`` holds payload bits [8:0]
+Each such flit is reported on ``route_err_o`` three cycles after it was on
+``in_flit_i``, as an unroutable head is. ``in_port`` names its input port, ``dst`` holds payload bits [8:0]
 whether or not the flit is a head, and ``rsp_class`` is 1. One report leaves
-per cycle. When a head is sunk in the same cycle, only the head is reported.
-Otherwise the lowest-numbered port with such a flit is reported, and the
-others of that cycle are dropped without a report.
+per cycle. When a head is sunk in the cycle such a flit is in the input
+register, only the head is reported. Otherwise the lowest-numbered port with
+such a flit is reported, and the others of that cycle are dropped without a
+report.
 
 The router tests ``bad_vc``, ``bad_vc_access_point`` and ``bad_vc_edge`` send
 such flits on free inputs among random traffic, then on every present input
