@@ -44,8 +44,11 @@ Targets not yet measured
   (``make place SYNTH_DESIGN=cld_syn_router_narrow``). The full 256-bit
   router does not place in reasonable time. Its synthesized netlist meets the
   clock by +433 ps without wires (``make synth SYNTH_DESIGN=cld_router``),
-  against +498 ps for the 64-bit router, so its placed slack is expected to be
-  lower and may be negative. Routing has not been run on either.
+  against +498 ps for the 64-bit router on the same RTL, so its placed slack
+  is expected to be lower and may be negative. Routing has not been run on
+  either. Both placed and full-size figures predate the report register for
+  flits on VC 6 and 7, with which the 64-bit netlist meets the clock by
+  +482 ps.
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
   routing and the gate-level test have not been run, and no block but the
   64-bit router has been placed.

@@ -135,17 +135,18 @@ Measured results against the targets of the requirements:
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
 Block timing at the ASAP7 slow corner, setup only. The timing run fails on
-any missing port delay or unconstrained endpoint. The two interface rows were
-synthesized on the current RTL. The router and region wrapper rows predate
-three later changes: the RAM wrapper no longer holds read data (1,024 fewer
-flops per endpoint of `cld_region_wrap_stream`), the region multiplexer gates
-RREADY and BREADY with VALID, and the router reports flits on VC 6 and 7
-through one more report register.
+any missing port delay or unconstrained endpoint. The two interface rows and
+the 64-bit router netlist row were synthesized on the current RTL. The other
+router rows and the region wrapper rows predate three later changes: the RAM
+wrapper no longer holds read data (1,024 fewer flops per endpoint of
+`cld_region_wrap_stream`), the region multiplexer gates RREADY and BREADY with
+VALID, and the router reports flits on VC 6 and 7 through one more report
+register.
 
 | Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
 | `cld_router`, 64-bit payload, placed | 480 MHz | 104,556 | 14,043 | +6 ps | `make place SYNTH_DESIGN=cld_syn_router_narrow` |
-| `cld_router`, 64-bit payload, netlist | 480 MHz | 107,786 | 14,338 | +498 ps | `make synth SYNTH_DESIGN=cld_syn_router_narrow` |
+| `cld_router`, 64-bit payload, netlist | 480 MHz | 108,361 | 14,390 | +482 ps | `make synth SYNTH_DESIGN=cld_syn_router_narrow` |
 | `cld_router`, full size, netlist | 480 MHz | 219,507 | 32,103 | +433 ps | `make synth SYNTH_DESIGN=cld_router` |
 | `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 154,392 | 27,089 | +713 ps network, +494 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
 | `cld_ni_axi_targ` | 480 MHz | 53,169 | 7,142 | +1,181 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
