@@ -106,6 +106,9 @@ module cld_stream_net_tb;
   bit traffic_on = 0;
   bit allow_skip[Endpoints];
   longint reset_end[Endpoints];
+  bit pause_pair[Endpoints][Endpoints];
+  bit rx_hold[Endpoints];
+  int pair_budget[Endpoints][Endpoints];
 
   frame_c send_queue[Endpoints][$];
   frame_c expected[Endpoints][Endpoints][$];
@@ -143,6 +146,11 @@ module cld_stream_net_tb;
   int refused_level_max = 0;
   int refused_aborts = 0;
   bit refusing = 0;
+  bit refused_pair[Endpoints][Endpoints];
+  int refused_in[Endpoints];
+  int refused_out[Endpoints];
+  int idle_early = 0;
+  int heads_delivered[Endpoints][Endpoints];
 
   function automatic int endpoint_index(cld_endpoint_t value);
     for (int e = 0; e < Endpoints; e++) begin
@@ -256,6 +264,22 @@ module cld_stream_net_tb;
     return frame;
   endfunction
 
+  // Build a frame of a given length with every byte kept
+  function automatic frame_c fixed_frame(input int src, input int dst, input int length);
+    frame_c frame;
+    frame = new;
+    frame.src = src;
+    frame.dst = dst;
+    frame.tdest = endpoint[dst];
+    frame.bad = 0;
+    frame.lost = 0;
+    for (int w = 0; w < length; w++) begin
+      frame.words.push_back('{data: {8{$urandom}}, keep: '1, last: w == length - 1, single: 1'b0,
+                            error: 1'b0, peer: endpoint[dst]});
+    end
+    return frame;
+  endfunction
+
   // Draw the frames each endpoint sends
   task automatic make_frames(input int count, input int bad_percent);
     for (int e = 0; e < Endpoints; e++) begin
@@ -309,7 +333,8 @@ module cld_stream_net_tb;
             current_tx[e] = null;
           end
         end
-        if (current_tx[e] == null && traffic_on && send_queue[e].size() > 0) begin
+        if (current_tx[e] == null && traffic_on && send_queue[e].size() > 0 &&
+            !(send_queue[e][0].dst >= 0 && pause_pair[e][send_queue[e][0].dst])) begin
           current_tx[e] = send_queue[e].pop_front();
           current_tx[e].start_cycle = cycles;
           tx_index[e] = 0;
@@ -424,7 +449,7 @@ module cld_stream_net_tb;
             end
           end
         end
-        rx_ready[e] <= (rx_stall && chance(30) != 0) ? 1'b0 : 1'b1;
+        rx_ready[e] <= (rx_hold[e] || (rx_stall && chance(30) != 0)) ? 1'b0 : 1'b1;
       end
     end
   end
@@ -486,6 +511,9 @@ module cld_stream_net_tb;
               end
             end else if (header.pkt_type == PktStreamCredit) begin
               credit_packets++;
+              if (packet.dst >= 0 && refused_pair[packet.dst][e]) begin
+                refused_out[e] += int'(header.credits);
+              end
               if (flit.vc != VcRspAdaptive || !flit.tail) begin
                 $display("ERROR %s: credit packet on VC %0d", test_name, flit.vc);
                 errors++;
@@ -540,8 +568,17 @@ module cld_stream_net_tb;
         for (int v = 0; v < Vcs; v++) begin
           if (delivering[e][v] == null) begin
             int ready[$];
+            bit [Endpoints-1:0] pair_seen;
             ready.delete();
+            // A pair with a budget delivers only its oldest packet, and only while budget is left
+            pair_seen = '0;
             for (int p = 0; p < pool[e].size(); p++) begin
+              int src;
+              src = pool[e][p].src;
+              if (pair_budget[src][e] >= 0) begin
+                if (pair_seen[src] || pair_budget[src][e] == 0) continue;
+                pair_seen[src] = 1'b1;
+              end
               if (pool[e][p].vc == cld_vc_t'(v) && pool[e][p].due <= cycles) ready.push_back(p);
             end
             if (ready.size() > 0) begin
@@ -550,6 +587,7 @@ module cld_stream_net_tb;
               delivering[e][v] = pool[e][pick];
               deliver_index[e][v] = 0;
               pool[e].delete(pick);
+              if (pair_budget[delivering[e][v].src][e] > 0) pair_budget[delivering[e][v].src][e]--;
             end
           end
           if (delivering[e][v] != null && ej_credits[e][v] > 0) choices.push_back(v);
@@ -563,6 +601,10 @@ module cld_stream_net_tb;
           ej_flit[e] <= flit;
           ej_credits[e][v]--;
           deliver_index[e][v]++;
+          if (flit.head && v < VcRspEscape) begin
+            heads_delivered[delivering[e][v].src][e]++;
+            if (refused_pair[delivering[e][v].src][e]) refused_in[e]++;
+          end
           if (flit.head && v >= VcRspEscape) begin
             cld_stream_header_t header;
             header = cld_stream_header_t'(flit.payload[$bits(cld_stream_header_t)-1:0]);
@@ -598,6 +640,26 @@ module cld_stream_net_tb;
           $countones(gen_dut[0].dut.u_rx.flow_load_window_i & gen_dut[0].dut.u_rx.advance) +
           $countones(gen_dut[1].dut.u_rx.flow_load_window_i & gen_dut[1].dut.u_rx.advance) +
           $countones(gen_dut[2].dut.u_rx.flow_load_window_i & gen_dut[2].dut.u_rx.advance);
+    end
+  end
+
+  // Check that no receiver reports idle before it has sent the credit of every refused packet
+  // A head counts three cycles after it is driven, once the receiver's registered idle can show
+  // it. The credit counts when its flit leaves, which is at least two cycles after that.
+  int refused_lag[3][Endpoints];
+  always @(posedge clk) begin
+    for (int e = 0; e < Endpoints; e++) begin
+      if (rst_n && idle[e] && refused_lag[2][e] != refused_out[e]) begin
+        if (idle_early < 5) begin
+          $display("ERROR %s: endpoint %0d idle with %0d refused packets not yet credited",
+                   test_name, e, refused_lag[2][e] - refused_out[e]);
+        end
+        idle_early++;
+        errors++;
+      end
+      refused_lag[2][e] = refused_lag[1][e];
+      refused_lag[1][e] = refused_lag[0][e];
+      refused_lag[0][e] = refused_in[e];
     end
   end
 
@@ -784,8 +846,10 @@ module cld_stream_net_tb;
   // Expected sequence number 200 stays out of reach in runs of up to 60 frames per endpoint,
   // which send at most 180 packets on one flow.
   task automatic refuse_setup();
+    refused_pair[0][1] = 1;
+    if (test_name == "refuse_burst") refused_pair[2][1] = 1;
     case (test_name)
-      "discard": begin
+      "discard", "refuse_drain": begin
         cfg_write(1, OffsetStreamRxFlow, {16'b0, 1'b0, 6'b0, 9'(endpoint[0])});
       end
       "refuse_window": begin
@@ -870,7 +934,8 @@ module cld_stream_net_tb;
     if (test_name == "refuse_burst") return;
 
     // Repair the receive context and send good frames on the same flow
-    if (test_name == "discard") begin
+    refused_pair[0][1] = 0;
+    if (test_name != "refuse_window") begin
       cfg_write(1, OffsetStreamRxFlow, {16'b0, 1'b1, 6'b0, 9'(endpoint[0])});
       cfg_write(0, OffsetStreamTxFlow, {8'b0, 1'b0, 7'(window_size), 7'b0, 9'(endpoint[1])});
     end else begin
@@ -891,6 +956,73 @@ module cld_stream_net_tb;
     end
   endtask
 
+  // Move the receive window of flow 0 to 1 four times while the other flows run
+  task automatic move_window();
+    int bases[4] = '{16, 0, 48, 0};
+    int sizes[4] = '{16, 32, 16, 16};
+    logic [31:0] old_window;
+    longint start;
+    int arrived;
+    for (int k = 0; k < 4; k++) begin
+      repeat (200 + $urandom_range(200)) @(posedge clk);
+
+      // Hold the receive port until four more packets of the flow have arrived. At most three
+      // words leave, so at least one packet is still in the receiver.
+      rx_hold[1] = 1;
+      arrived = heads_delivered[0][1];
+      start = cycles;
+      while (heads_delivered[0][1] < arrived + 4 && cycles - start < 5000) @(posedge clk);
+      if (heads_delivered[0][1] < arrived + 4) begin
+        $display("ERROR %s: flow 0 to 1 delivered no packets while its receiver was held",
+                 test_name);
+        errors++;
+      end
+      cfg_read(1, OffsetStreamRxWindow, old_window);
+      $display("[%0d] %s: window 0x%08h of a flow with packets waiting written to base %0d size %0d",
+               cycles, test_name, old_window, bases[k], sizes[k]);
+      cfg_write(1, OffsetStreamRxWindow, {9'b0, 7'(sizes[k]), 10'b0, 6'(bases[k])}, 1);
+      check_read(1, OffsetStreamRxWindow, old_window);
+
+      // Stop the flow at the sender, let the receiver empty and move the window
+      pause_pair[0][1] = 1;
+      rx_hold[1] = 0;
+      start = cycles;
+      while ((expected[0][1].size() != 0 || outstanding[0][1] != 0) && cycles - start < 5000) begin
+        @(posedge clk);
+      end
+      cfg_write(1, OffsetStreamRxWindow, {9'b0, 7'(sizes[k]), 10'b0, 6'(bases[k])});
+      check_read(1, OffsetStreamRxWindow, {9'b0, 7'(sizes[k]), 10'b0, 6'(bases[k])});
+      $display("[%0d] %s: flow idle, window moved, %0d packets sent on it so far", cycles,
+               test_name, flow_packets[0][1]);
+      pause_pair[0][1] = 0;
+    end
+  endtask
+
+  // Reset a receiver inside a frame whose remaining packets arrive only after the reset
+  task automatic cut_receive();
+    longint start;
+    pair_budget[0][1] = 1;
+    send_queue[0].push_back(fixed_frame(0, 1, 3 * WordsPerBlock));
+    start = cycles;
+    while (rx_frame[1].size() < WordsPerBlock && cycles - start < 5000) @(posedge clk);
+    if (rx_frame[1].size() < WordsPerBlock) begin
+      $display("ERROR %s: first packet of the frame never reached the receive port", test_name);
+      errors++;
+    end
+    repeat (5) @(posedge clk);
+    $display("[%0d] %s: endpoint 1 side reset after %0d words of a three-packet frame", cycles,
+             test_name, rx_frame[1].size());
+    side_reset[1] <= 1'b1;
+    allow_skip[1] = 1;
+    repeat (10) @(posedge clk);
+    side_reset[1] <= 1'b0;
+    reset_end[1] = cycles + 1;
+    repeat (20) @(posedge clk);
+    $display("[%0d] %s: remaining packets released, ten frames follow", cycles, test_name);
+    pair_budget[0][1] = -1;
+    for (int n = 0; n < 10; n++) send_queue[0].push_back(new_frame(0, 1));
+  endtask
+
   // Main sequence
   initial begin
     int bad_percent;
@@ -903,7 +1035,7 @@ module cld_stream_net_tb;
     bad_percent = 0;
     if (test_name == "express") express_flows = 1;
     if (test_name == "bad_tdest") bad_percent = 20;
-    refusing = test_name inside {"discard", "refuse_window", "refuse_burst"};
+    refusing = test_name inside {"discard", "refuse_window", "refuse_burst", "refuse_drain"};
 
     tx_valid = '0;
     tx_word = '0;
@@ -926,10 +1058,17 @@ module cld_stream_net_tb;
         delivering[e][v] = null;
       end
       hold_inj_credits[e] = 0;
+      rx_hold[e] = 0;
+      refused_in[e] = 0;
+      refused_out[e] = 0;
       for (int d = 0; d < Endpoints; d++) begin
         outstanding[e][d]  = 0;
         flow_packets[e][d] = 0;
         express_flow[e][d] = 0;
+        pause_pair[e][d] = 0;
+        pair_budget[e][d] = -1;
+        refused_pair[e][d] = 0;
+        heads_delivered[e][d] = 0;
       end
     end
     repeat (3) @(posedge clk);
@@ -966,6 +1105,14 @@ module cld_stream_net_tb;
           end
           send_queue[0].push_back(frame);
         end
+      end
+      if (test_name inside {"cut_receive", "refuse_drain"}) begin
+        for (int e = 0; e < Endpoints; e++) send_queue[e].delete();
+      end
+      if (test_name == "refuse_drain") begin
+        // One long frame that the receiver refuses packet by packet, most of it under DRAIN
+        send_queue[0].push_back(fixed_frame(0, 1, 16 * WordsPerBlock));
+        send_queue[0][0].lost = 1;
       end
       if (refusing) begin
         refuse_setup();
@@ -1027,6 +1174,15 @@ module cld_stream_net_tb;
             side_reset[target] <= 1'b0;
             reset_end[target] = cycles + 1;
           end
+        end
+        "move_window": move_window();
+        "cut_receive": cut_receive();
+        "refuse_drain": begin
+          longint start;
+          start = cycles;
+          while (refused_in[1] == 0 && cycles - start < 5000) @(posedge clk);
+          cfg_req.drain <= 1'b1;
+          $display("[%0d] %s: DRAIN set after the first refused packet", cycles, test_name);
         end
         "rewindow": begin
           // Write every receive window again with its own value while packets are read out
@@ -1093,6 +1249,15 @@ module cld_stream_net_tb;
       if (!refusing && packet_discards != 0) begin
         $display("ERROR %s: receivers dropped %0d packets", test_name, packet_discards);
         errors++;
+      end
+      if (test_name == "cut_receive" && frames_skipped != 1) begin
+        $display("ERROR %s: %0d frames dropped by the reset, expected the cut one", test_name,
+                 frames_skipped);
+        errors++;
+      end
+      if (refusing) begin
+        $display("[%0d] %s: %0d refused packets, %0d credited, idle %0d times too early",
+                 cycles, test_name, refused_in[1], refused_out[1], idle_early);
       end
       if (data_heads_in_drain != 0) begin
         $display("ERROR %s: %0d data packets started while draining", test_name,

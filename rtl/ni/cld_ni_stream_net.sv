@@ -66,6 +66,7 @@ module cld_ni_stream_net
   logic [SlotWidth-1:0] rx_load_base;
   logic [StreamWindowWidth-1:0] rx_load_size;
   logic [Flows-1:0][StreamSeqWidth-1:0] rx_expected;
+  logic [Flows-1:0] rx_busy;
 
   // Between the two directions
   logic return_valid;
@@ -106,6 +107,7 @@ module cld_ni_stream_net
       .rx_load_base_o  (rx_load_base),
       .rx_load_size_o  (rx_load_size),
       .rx_expected_i   (rx_expected),
+      .rx_busy_i       (rx_busy),
       .frame_discard_i (frame_discard),
       .packet_discard_i(packet_discard)
   );
@@ -173,6 +175,7 @@ module cld_ni_stream_net
       .flow_load_base_i     (rx_load_base),
       .flow_load_size_i     (rx_load_size),
       .flow_expected_o      (rx_expected),
+      .flow_busy_o          (rx_busy),
       .return_valid_o       (return_valid),
       .return_src_o         (return_src),
       .return_count_o       (return_count),

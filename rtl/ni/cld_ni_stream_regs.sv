@@ -45,6 +45,7 @@ module cld_ni_stream_regs
     output logic          [        SlotWidth-1:0]                        rx_load_base_o,
     output logic          [StreamWindowWidth-1:0]                        rx_load_size_o,
     input  logic          [            Flows-1:0][   StreamSeqWidth-1:0] rx_expected_i,
+    input  logic          [            Flows-1:0]                        rx_busy_i,
 
     // Status events
     input logic frame_discard_i,
@@ -78,6 +79,7 @@ module cld_ni_stream_regs
   window_t                                              new_rx_size;
   logic          [        SlotWidth-1:0]                new_rx_base;
   logic          [StreamWindowWidth-1:0]                window_end;
+  logic                                                 window_moves;
   logic                                                 hit;
   logic                                                 refused;
   logic          [         RegWidth-1:0]                rdata;
@@ -111,6 +113,7 @@ module cld_ni_stream_regs
   assign new_rx_size = wdata[16+:StreamWindowWidth];
   assign new_rx_base = wdata[SlotWidth-1:0];
   assign window_end = StreamWindowWidth'(new_rx_base) + new_rx_size;
+  assign window_moves = (new_rx_base != rx_base_q[rx_index]) || (new_rx_size != rx_size_q[rx_index]);
 
   always_comb begin
     hit = 1'b1;
@@ -131,8 +134,10 @@ module cld_ni_stream_regs
     end else if (rx_flow_access) begin
       rdata = {8'b0, rx_expected_i[rx_index], rx_enable_q[rx_index], 6'b0, rx_src_q[rx_index]};
     end else if (rx_window_access) begin
-      refused = write && (!window_legal(new_rx_size) || (window_end > SlotCount));
-      rdata   = {9'b0, rx_size_q[rx_index], 10'b0, rx_base_q[rx_index]};
+      // A window moves only while no packet of its flow is in the receiver
+      refused = write && (!window_legal(new_rx_size) || (window_end > SlotCount) ||
+                          (window_moves && rx_busy_i[rx_index]));
+      rdata = {9'b0, rx_size_q[rx_index], 10'b0, rx_base_q[rx_index]};
     end else begin
       unique case (offset)
         OffsetStreamCtrl: rdata = {31'b0, express_enable_q};

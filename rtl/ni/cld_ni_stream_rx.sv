@@ -38,6 +38,7 @@ module cld_ni_stream_rx
     input  logic          [StreamWindowWidth-1:0]                        flow_load_size_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic          [            Flows-1:0][   StreamSeqWidth-1:0] flow_expected_o,
+    output logic          [            Flows-1:0]                        flow_busy_o,
 
     // Window credits for the transmit side
     output logic                                  return_valid_o,
@@ -61,6 +62,7 @@ module cld_ni_stream_rx
   localparam int unsigned StreamHeaderWidth = $bits(cld_stream_header_t);
   localparam int unsigned LinkCountWidth = $clog2(VcDepth + 1);
   localparam int unsigned RefusedDepth = 3 * VcDepth;
+  localparam int unsigned HeldWidth = $clog2(StreamSlots + 2);
 
   typedef logic [FlowIndexWidth-1:0] flow_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -68,6 +70,7 @@ module cld_ni_stream_rx
   typedef logic [StreamWindowWidth-1:0] window_t;
   typedef logic [StreamSeqWidth-1:0] seq_t;
   typedef logic [LinkCountWidth-1:0] link_count_t;
+  typedef logic [HeldWidth-1:0] held_t;
 
   typedef struct packed {
     cld_endpoint_t src;
@@ -124,6 +127,8 @@ module cld_ni_stream_rx
   logic write_valid;
   slot_t write_slot;
   word_t write_word;
+  logic slot_done;
+  slot_t slot_done_slot;
 
   // Slots
   logic [Slots-1:0] slot_valid_q;
@@ -138,7 +143,10 @@ module cld_ni_stream_rx
   slot_t load_mask;
   logic [Flows-1:0] advance;
   slot_t [Flows-1:0] head_slot_q;
+  logic [Flows-1:0] head_ready_q;
+  logic [Flows-1:0] refresh_q;
   logic [Flows-1:0] head_ready;
+  held_t [Flows-1:0] held_q;
   logic [Flows-1:0] skip_q;
   logic lock_valid_q;
   flow_t lock_flow_q;
@@ -311,8 +319,12 @@ module cld_ni_stream_rx
   end
 
   assign write_valid = data_body && vc_accept_q[vc_index];
-  assign write_slot  = vc_slot_q[vc_index];
-  assign write_word  = vc_word_q[vc_index];
+  assign write_slot = vc_slot_q[vc_index];
+  assign write_word = vc_word_q[vc_index];
+
+  // Note the slot that a tail completes
+  assign slot_done = flit_q.tail && (accept || write_valid);
+  assign slot_done_slot = accept ? match_slot : write_slot;
 
   // Keep slot fields in flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,6 +369,10 @@ module cld_ni_stream_rx
     slot_t head_reload;
     slot_t window_stay;
     slot_t window_step;
+    slot_t ahead_slot;
+    logic  ahead_ready;
+    logic  ahead_done;
+    logic  head_done;
 
     assign mask = flow_size_i[f][SlotWidth-1:0] - 1'b1;
     assign offset = expected_q[f][SlotWidth-1:0];
@@ -378,12 +394,39 @@ module cld_ni_stream_rx
         head_slot_q[f] <= head_step;
       end
     end
+
+    // Hold the ready flag of the head slot
+    // The flag keeps the slot select out of the flow arbiter. The next slot's flag is selected
+    // ahead of the grant. After a register write the flow waits one cycle while its flag is
+    // read again from the new head slot.
+    assign ahead_slot  = refresh_q[f] ? head_slot_q[f] : head_step;
+    assign ahead_ready = slot_valid_q[ahead_slot];
+    assign ahead_done  = slot_done && slot_done_slot == ahead_slot;
+    assign head_done   = slot_done && slot_done_slot == head_slot_q[f];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_ready_q[f] <= 1'b0;
+        refresh_q[f] <= 1'b0;
+      end else begin
+        refresh_q[f] <= flow_load_window_i[f] || flow_load_i[f];
+        if (flow_load_window_i[f] || flow_load_i[f]) begin
+          head_ready_q[f] <= 1'b0;
+        end else if (refresh_q[f]) begin
+          head_ready_q[f] <= ahead_ready || ahead_done;
+        end else if (advance[f]) begin
+          // A one-slot window steps onto the slot being loaded
+          head_ready_q[f] <= (ahead_ready && mask != '0) || ahead_done;
+        end else if (head_done) begin
+          head_ready_q[f] <= 1'b1;
+        end
+      end
+    end
   end
 
   // Find each flow's next packet
   for (genvar f = 0; f < Flows; f++) begin : gen_head
-    assign head_ready[f] = flow_enable_i[f] && (flow_size_i[f] != '0) &&
-        slot_valid_q[head_slot_q[f]];
+    assign head_ready[f] = flow_enable_i[f] && (flow_size_i[f] != '0) && head_ready_q[f];
 
     // A frame in progress keeps the receive port, except for packets that are only dropped
     assign candidate[f] = head_ready[f] &&
@@ -448,6 +491,23 @@ module cld_ni_stream_rx
   end
 
   assign flow_expected_o = expected_q;
+
+  // Count each flow's packets from arrival until read
+  // A window moves only while this count is zero, so no packet of the flow sits in the old window.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int f = 0; f < Flows; f++) begin
+        held_q[f] <= held_q[f] + held_t'(arrive_accept && match_flow == flow_t'(f))
+            - held_t'(finish && finish_flow == flow_t'(f));
+      end
+    end
+  end
+
+  for (genvar f = 0; f < Flows; f++) begin : gen_busy
+    assign flow_busy_o[f] = (held_q[f] != '0) || (arrive_accept && match_flow == flow_t'(f));
+  end
 
   // Read packets out in order
   cld_ni_stream_rx_read u_read (
@@ -606,6 +666,18 @@ module cld_ni_stream_rx
                      head_slot_q[f] == slot_t'(flow_base_i[f] + (expected_q[f][SlotWidth-1:0] &
                      slot_t'(flow_size_i[f][SlotWidth-1:0] - 1'b1))))
     else $error("cld_ni_stream_rx: held head slot differs from the window");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     flow_enable_i[f] && flow_size_i[f] != '0 && !refresh_q[f] |->
+                     head_ready_q[f] == slot_valid_q[head_slot_q[f]])
+    else $error("cld_ni_stream_rx: held ready flag differs from the head slot");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q[f]) <= Slots + 1)
+    else $error("cld_ni_stream_rx: more packets held than the slots and the read engine take");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     finish && finish_flow == flow_t'(f) |-> held_q[f] != '0)
+    else $error("cld_ni_stream_rx: packet read that was never counted");
   end
 
   logic [ReqVcs-1:0][LinkCountWidth-1:0] link_held_q;

@@ -74,6 +74,7 @@ module cld_ni_stream_tx
     flow_t flow;
     word_t word_last;
     logic last_single;
+    logic frame_first;
     logic frame_last;
     logic frame_abort;
   } packet_t;
@@ -117,6 +118,8 @@ module cld_ni_stream_tx
   logic               [Buffers-1:0][ WordsPerBlock-1:0][WordBytes-1:0] buf_keep_q;
   logic                                                                fill_q;
   word_t                                                               fill_word_q;
+  logic                                                                fill_first_q;
+  logic                                                                fill_first;
   logic                                                                fill_write;
   logic                                                                fill_close;
   logic                                                                cut_close;
@@ -132,9 +135,14 @@ module cld_ni_stream_tx
 
   // Injection
   logic                                                                send_buf_q;
+  logic                                                                send_buf;
+  logic                                                                both_full;
+  logic                                                                older;
+  logic               [Buffers-1:0]                                    buf_can;
+  logic                                                                pass;
   packet_t                                                             head_packet;
   logic                                                                active_q;
-  logic                                                                frame_sending_q;
+  logic               [  Flows-1:0]                                    flow_sending_q;
   logic                                                                active_express_q;
   word_t                                                               send_word_q;
   logic                                                                start_express;
@@ -185,6 +193,9 @@ module cld_ni_stream_tx
   assign in_take = valid_i && ready_o;
   assign fill_write = in_take && !word_bad;
   assign fill_close = fill_write && (word_i.last || fill_word_q == word_t'(WordsPerBlock - 1));
+
+  // Mark a packet that starts its frame
+  assign fill_first = (fill_word_q == '0) ? !frame_open_q : fill_first_q;
 
   // Cut an open frame on endpoint reset
   assign cut_close = side_reset_i && frame_open_q && !frame_bad_q && (fill_word_q != '0);
@@ -250,10 +261,12 @@ module cld_ni_stream_tx
       buf_keep_q <= '0;
       fill_q <= 1'b0;
       fill_word_q <= '0;
+      fill_first_q <= 1'b0;
     end else begin
       if (fill_write) begin
         buf_keep_q[fill_q][fill_word_q] <= word_i.keep;
         fill_word_q <= fill_word_q + 1'b1;
+        fill_first_q <= fill_first;
       end
       if (fill_close || cut_close) begin
         buf_full_q[fill_q] <= 1'b1;
@@ -261,6 +274,7 @@ module cld_ni_stream_tx
             flow : word_flow,
             word_last: cut_close ? fill_word_q - 1'b1 : fill_word_q,
             last_single: fill_close && word_i.last && word_i.single,
+            frame_first: fill_first,
             frame_last: fill_close && word_i.last,
             frame_abort: 1'b0
         };
@@ -272,15 +286,18 @@ module cld_ni_stream_tx
             flow : abort_flow_q,
             word_last: '0,
             last_single: 1'b0,
+            frame_first: 1'b0,
             frame_last: 1'b1,
             frame_abort: 1'b1
         };
         buf_keep_q[fill_q] <= '0;
         fill_q <= !fill_q;
       end
-      if (lane_send[LaneData] || lane_send[LaneExpress]) begin
-        if (data_tail) begin
-          buf_full_q[send_buf_q] <= 1'b0;
+      // Refill the buffer that was passed, because the other one still waits
+      if ((lane_send[LaneData] || lane_send[LaneExpress]) && data_tail) begin
+        buf_full_q[send_buf] <= 1'b0;
+        if (buf_full_q[fill_q]) begin
+          fill_q <= send_buf;
         end
       end
     end
@@ -298,13 +315,26 @@ module cld_ni_stream_tx
     end
   end
 
-  // Pick the next flit of the oldest buffer
-  assign head_packet = buf_packet_q[send_buf_q];
-  assign start_express = flow_express_i[head_packet.flow] && express_enable_i;
+  // Find the buffers that may start
   // A frame already on its way is finished while draining, because its receiver holds its
   // port for it and would otherwise never return the credits of other flows.
-  assign start_can = !active_q && buf_full_q[send_buf_q] && (!drain_i || frame_sending_q) &&
-      (flow_credits_q[head_packet.flow] != '0);
+  for (genvar b = 0; b < Buffers; b++) begin : gen_buf_can
+    assign buf_can[b] = buf_full_q[b] && (!drain_i || !buf_packet_q[b].frame_first) &&
+        (flow_credits_q[buf_packet_q[b].flow] != '0);
+  end
+
+  // Let the younger buffer pass an older one of another flow that has no window credit
+  // While both buffers are full, the fill pointer rests on the older one.
+  assign both_full = buf_full_q[0] && buf_full_q[1];
+  assign older = both_full ? fill_q : buf_full_q[1];
+  assign pass = both_full && !buf_can[older] && buf_can[!older] &&
+      (buf_packet_q[0].flow != buf_packet_q[1].flow);
+  assign send_buf = active_q ? send_buf_q : (pass ? !older : older);
+
+  // Pick the next flit
+  assign head_packet = buf_packet_q[send_buf];
+  assign start_express = flow_express_i[head_packet.flow] && express_enable_i;
+  assign start_can = !active_q && buf_can[send_buf];
   assign word_can = active_q;
   assign data_express = active_q ? active_express_q : start_express;
   assign data_can = (start_can || word_can) &&
@@ -326,7 +356,7 @@ module cld_ni_stream_tx
   // Build the data header
   always_comb begin
     header = '0;
-    header.keep = buf_keep_q[send_buf_q];
+    header.keep = buf_keep_q[send_buf];
     header.word_last = head_packet.word_last;
     header.last_single = head_packet.last_single;
     header.frame_last = head_packet.frame_last;
@@ -343,24 +373,28 @@ module cld_ni_stream_tx
     if (!rst_ni) begin
       send_buf_q <= 1'b0;
       active_q <= 1'b0;
-      frame_sending_q <= 1'b0;
       active_express_q <= 1'b0;
       send_word_q <= '0;
     end else if (send_data) begin
       if (data_tail) begin
-        active_q   <= 1'b0;
-        send_buf_q <= !send_buf_q;
-        if (!active_q) begin
-          frame_sending_q <= !head_packet.frame_last;
-        end
+        active_q <= 1'b0;
       end else if (!active_q) begin
         active_q <= 1'b1;
-        frame_sending_q <= !head_packet.frame_last;
+        send_buf_q <= send_buf;
         active_express_q <= start_express;
         send_word_q <= '0;
       end else begin
         send_word_q <= send_word_q + 1'b1;
       end
+    end
+  end
+
+  // Track frames on their way per flow
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flow_sending_q <= '0;
+    end else if (start) begin
+      flow_sending_q[head_packet.flow] <= !head_packet.frame_last;
     end
   end
 
@@ -430,7 +464,7 @@ module cld_ni_stream_tx
         flit_q.vc <= data_express ? lane_vc[LaneExpress] : lane_vc[LaneData];
         flit_q.head <= !active_q;
         flit_q.tail <= data_tail;
-        flit_q.payload <= active_q ? buf_data_q[send_buf_q][send_word_q] : FlitWidth'(header);
+        flit_q.payload <= active_q ? buf_data_q[send_buf][send_word_q] : FlitWidth'(header);
       end
     end
   end
@@ -439,7 +473,7 @@ module cld_ni_stream_tx
 
   // Report idle once every packet sent has its credit back
   always_comb begin
-    idle_o = !active_q && !frame_sending_q && !flit_q.valid;
+    idle_o = !active_q && (flow_sending_q == '0) && !flit_q.valid;
     for (int f = 0; f < Flows; f++) begin
       if (flow_credits_q[f] != flow_window_i[f]) begin
         idle_o = 1'b0;
@@ -470,8 +504,17 @@ module cld_ni_stream_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_send))
   else $error("cld_ni_stream_tx: two flits in one cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !drain_i || frame_sending_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start |-> !drain_i || flow_sending_q[head_packet.flow])
   else $error("cld_ni_stream_tx: new frame started while draining");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start |-> head_packet.frame_first == !flow_sending_q[head_packet.flow])
+  else $error("cld_ni_stream_tx: packet sent out of order within its flow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   buf_full_q[fill_q] |-> both_full && fill_word_q == '0)
+  else $error("cld_ni_stream_tx: fill pointer on a full buffer while the other is free");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    valid_i && !ready_o && !side_reset_i |=> side_reset_i || valid_i && $stable(
