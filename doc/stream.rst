@@ -137,7 +137,36 @@ of a flow across the mesh at the full tile-port rate.
 
 Each endpoint has eight transmit flow contexts and eight receive flow
 contexts. The windows of one endpoint's receive contexts share its 64 receive
-slots and must not overlap. The block does not check this.
+slots and must not overlap. The block does not check this. A receive window
+should be at least as large as the sender's window, because a packet beyond
+it is refused.
+
+An endpoint sends the packets of one flow in the order their frames were
+accepted. It has two packet buffers of 128 bytes. A filled packet whose flow
+has no window credit lets a filled packet of another flow leave first, so a
+receiver that keeps its window closed does not stop the other flows of the
+sender. The waiting packet keeps one buffer, and the other flows then share
+the second one, which carries about 70% of the port rate (see Measured
+results). The transmit port takes no more beats while both buffers hold
+packets that cannot leave.
+
+Changing a receive window
+-------------------------
+
+Like every stream register, RX_WINDOW can be written only while
+STATUS.DRAINED is 1. A write while its flow receives is therefore refused
+with PSLVERR and the window stays as it was. Under DRAIN you can move a
+window and change its size in mid-sequence without writing RX_FLOW or
+TX_FLOW. The expected sequence number and the sender's credits are kept, and
+the next packet of the flow lands in the new window at base plus the low bits
+of its sequence number.
+
+The endpoint also refuses a write of RX_WINDOW that changes its base or size
+while a packet of that flow is in the receiver, from the cycle its head flit
+arrives until its last word has been read. While DRAINED reads 1 no packet
+is in a receiver, so this rule refuses nothing at the ports of the block. It keeps an
+endpoint consistent where it is written without the drain rule. A write of
+the same base and size is always taken.
 
 Stream registers
 ----------------
@@ -189,7 +218,9 @@ allowed. Every register resets to 0 unless stated.
      - RX_WINDOW[f]
      - RW
      - [5:0] first slot (base), [22:16] window size. A size that is not a
-       power of two from 1 to 64, or a base plus size above 64, is refused
+       power of two from 1 to 64, or a base plus size above 64, is refused.
+       So is a change of base or size while a packet of the flow is in the
+       receiver (see Changing a receive window)
 
 Writing TX_FLOW sets the context's credits to its window size. A frame uses
 the lowest-numbered enabled transmit context whose destination equals its
@@ -236,6 +267,14 @@ flight when DRAIN rises unacknowledged, so the network would never drain. An
 endpoint is idle once it has seen DRAIN and has no data packet that its
 receiver has not acknowledged and no credit it owes, including a credit for a
 refused packet, so DRAINED means that nothing is still to come.
+
+A receiver keeps an entry for each refused packet until it has formed that
+packet's credit packet. The entry is never the only thing that holds DRAINED
+at 0. The refused packet's credit is missing at its sender from the cycle the
+packet leaves until its credit packet arrives, and the entry exists only
+inside that time, so the sender is not idle while the entry exists. A
+transmit context could make its sender idle at once by being rewritten, but
+that write is taken only once DRAINED is 1.
 
 Resets of one domain
 --------------------
@@ -290,3 +329,20 @@ Test plan
   DRAIN.
 - One flow of back-to-back 128-byte frames between two tiles six hops apart
   sustains at least 90% of the 9.6 GB/s tile port with the default window.
+- Two flows from one tile, one whose receiver keeps its window closed and one
+  to a receiver that is always ready. The second keeps delivering.
+- Two receive windows of one tile moved and grown under DRAIN in
+  mid-sequence, and a write of a window while its flow receives refused.
+
+Measured results
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Make target and test
+     - Result
+   * - Open flow beside a closed one, 128-byte frames
+     - ``make test``, ``top_stream_small/flow_pass``
+     - 11.4 bytes per tile cycle, 71% of the port

@@ -153,13 +153,19 @@ set.
 
 Words of a good frame fill one of two 128-byte packet buffers. A buffer is
 closed after four words or at the frame's last word and then waits for
-injection, while the other buffer fills. Buffers are injected in the order
-they were filled. The head flit leaves when all of these hold:
+injection, while the other buffer fills. Each buffer records the packet's
+flow and whether the packet starts its frame. A buffer may start when:
 
-- the flow has a window credit,
-- the chosen VC has a link credit, and for express the bucket has a token,
-- DRAIN is clear, or the packet continues a frame whose earlier packets have
-  left.
+- its flow has a window credit, and
+- DRAIN is clear, or the packet does not start its frame.
+
+The older full buffer goes first. When it may not start and the younger full
+buffer holds a packet of another flow that may, the younger one goes first,
+so two packets of one flow never pass each other. While both buffers are
+full, the fill pointer rests on the older one. When the younger one leaves
+first, the pointer moves to it and filling goes on there. The head flit of the
+chosen buffer leaves once its VC has a link credit and, for express, the
+bucket has a token.
 
 In the cycle the head flit leaves, the flow's credit count drops by one and
 its sequence number advances. A flow marked express (TX_FLOW[15]) uses the
@@ -205,7 +211,13 @@ of the packet in progress, because packets of different VCs interleave at
 ejection. A slot becomes ready when its tail flit has been written.
 
 The flow picker considers every enabled flow whose next expected slot is
-ready and grants one with an age arbiter. Once a frame has started at the
+ready and grants one with an age arbiter. Each flow holds a ready flag for its
+head slot, so the arbiter reads flops only. The flag is set when a tail
+completes the head slot. On a load it takes the ready bit of the flow's next
+slot, which is selected ahead of the grant, or stays clear for a window of one
+slot, whose next slot is the one being loaded. A write of RX_FLOW or RX_WINDOW
+clears the flag, and in the next cycle it is read again from the new head
+slot, so the flow waits one cycle after such a write. Once a frame has started at the
 receive port, only its flow is granted until the packet with its last word
 has been loaded. Loading a packet frees its slot flag and advances the flow's
 expected sequence number. The read engine then reads one word per cycle into
@@ -221,6 +233,12 @@ computed ahead of the grant. The keep masks of a loaded packet are copied
 from its slot in the cycle after the load, and the first word takes its mask
 straight from the slot. This is safe because a packet only lands on a slot
 that is not ready, and the loaded slot is still marked ready at the load.
+
+Each flow also counts its packets from the cycle a head is accepted at
+arrival until the read engine has finished the packet. The register block
+refuses a write of RX_WINDOW that changes the base or size while the count is
+not zero or a head of that flow arrives in the same cycle. A packet therefore
+never lands by one window and is looked up by another.
 
 Credits owed are counted per flow. Whenever the single credit-packet register
 is empty, the picker takes a flow that is owed credits and moves its whole
@@ -239,7 +257,8 @@ finished, because its receiver keeps its port for that frame and would
 otherwise hold every other flow's packets, and their credits, behind it.
 Credit packets are never held. ``idle_o`` is registered and is high when DRAIN
 has been seen, every enabled transmit context has its full window of credits,
-no frame is in progress at injection, no flit is in the injection register, no
+no flow has a frame in progress at injection (a flag per flow, set when a
+packet leaves that does not end its frame), no flit is in the injection register, no
 credit is owed, the refused-source queue is empty, no link credit waits and no
 credit packet waits. Note that DRAINED therefore also waits for the endpoint
 side to supply the rest of a frame that has started.
@@ -272,7 +291,10 @@ side is in reset), link credits never above four and never used up, window
 credits never above the window and never returned twice, no new frame
 started while draining, no packet buffer overwritten, no packet landing on a
 full slot or on the slot being loaded, a held head slot equal to
-``base + (expected & (size - 1))`` in every cycle, no slot read before its
+``base + (expected & (size - 1))`` in every cycle, a ready flag equal to the
+head slot's ready bit outside the cycle after a register write, a packet
+started only by a flow without a frame on its way exactly when it starts a
+frame, no packet count above 65, no slot read before its
 words arrived, no write into the slot being read, no overflow of the receive
 queue or the refused-source queue, and never more ejection credits held or
 waiting on a VC than the router has buffers.
@@ -345,6 +367,24 @@ refusal tests, no receiver may drop a packet. You run it with
      - As ``basic``, while every receive window is written 60 times with its
        own value. At least one write must meet a load of its flow, and the
        held head slots are checked in every cycle
+   * - ``move_window``
+     - As ``basic``, while the window of one flow is moved four times, to
+       other bases and between 16 and 32 slots. Each time the receive port is
+       first held until four more packets of the flow have arrived, and a
+       write of the new window must be refused with the old one read back.
+       Then the flow is stopped at its sender until all its credits are back,
+       the write must be taken, and the flow resumes
+   * - ``cut_receive``
+     - A receiver is reset after the first packet of a three-packet frame has
+       reached its port, and the link model holds the other two packets until
+       the reset has ended. The rest of the frame must be dropped and the next
+       ten frames delivered whole. This kills mutant M37 by design
+   * - ``refuse_drain``
+     - As ``discard`` with one 64-word frame, whose first refused packet
+       sets DRAIN, so the rest arrives while DRAIN is set. In this and the
+       other refusal tests a receiver must not report idle from three cycles
+       after a refused head reaches it until the credit packet for it has
+       left
    * - ``bandwidth``
      - One flow of back-to-back 128-byte frames with 22 cycles of latency
        each way and no reordering
@@ -368,9 +408,9 @@ Limitations
 - Refused packets are acknowledged one credit packet each, and each holds an
   ejection buffer of the router until its credit packet has been formed, so a
   stream of refused packets slows other packets to the same endpoint.
-- Packet buffers are injected in order, so a packet that waits for its flow's
-  window credit also holds back the next packet of another flow from the
-  same endpoint.
+- A packet that waits for its flow's window credit keeps one of the two
+  packet buffers, so the other flows of the endpoint share the second one at
+  about 70% of the port rate (``top_stream_small/flow_pass``).
 - Overlapping receive windows are not detected.
 - A frame that waits in a packet buffer keeps its transmit context number, so
   if software rewrites that context while draining, the frame goes to the new

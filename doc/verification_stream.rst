@@ -272,6 +272,20 @@ in its 64 slots.
      - The same on escape-only tables.
    * - ``backpressure``
      - Random traffic with 50% TVALID gaps and TREADY stalls on every port.
+   * - ``flow_pass``
+     - Tile (0,0) sends five one-packet frames to access point 0, whose
+       receive port is held and whose window is 4, so the fifth packet waits
+       for credit at the sender. It then sends 60 back-to-back 128-byte frames
+       to tile (3,3), which is always ready. All 60 must arrive while the
+       access point is still held, and the rate after the eighth frame is
+       printed. A last frame to the access point follows, and every frame
+       must arrive once its port opens.
+   * - ``move_window``
+     - Two flows into tile (3,0) with windows of 8 and 16 carry random
+       frames. A write of the first window while traffic flows must be
+       refused and leave it unchanged. Under DRAIN the two windows are then
+       moved and grown to 16 and 32 slots in mid-sequence, traffic resumes,
+       and every frame must arrive and the sequence numbers match the model.
 
 .. list-table:: Default configuration (``dv/top_stream``)
    :header-rows: 1

@@ -1587,6 +1587,110 @@ module cld_top_stream_tb;
     wait_delivered();
   endtask
 
+  // Move two receive windows of one tile in mid-sequence, under DRAIN
+  task automatic test_move_window();
+    int receiver;
+    int sources[2];
+    int finished;
+    receiver = tile_at(CFG.mesh_x - 1, 0);
+    sources = '{0, NumTiles + 1};
+    connect(sources[0], receiver, 8);
+    connect(sources[1], receiver, 16);
+    resume();
+    finished = 0;
+    fork
+      begin
+        random_all('{sources[0], sources[1]}, 60, 24);
+        finished = 1;
+      end
+    join_none
+    repeat (1500) @(posedge clk_noc);
+
+    step("a window write while the flow receives is refused");
+    reg_write(stream_reg(receiver, int'(OffsetStreamRxWindow)), 32'h0010_0020, 1'b1);
+    reg_check(stream_reg(receiver, int'(OffsetStreamRxWindow)), 32'h0008_0000, '1, "RX_WINDOW[0]");
+
+    step("under DRAIN both windows move and grow with their flows in mid-sequence");
+    drain();
+    write_rx_window(receiver, 0, 32'h0010_0020);
+    write_rx_window(receiver, 1, 32'h0020_0000);
+    reg_check(stream_reg(receiver, int'(OffsetStreamRxWindow)), 32'h0010_0020, '1, "RX_WINDOW[0]");
+    reg_check(stream_reg(receiver, int'(OffsetStreamRxWindow) + 8), 32'h0020_0000, '1,
+              "RX_WINDOW[1]");
+    check_sequences();
+    resume();
+    while (!finished) @(posedge clk_noc);
+    wait_delivered();
+    drain();
+    check_sequences();
+    resume();
+  endtask
+
+  // Two flows from one tile: one whose receiver keeps its window closed, one at full rate
+  task automatic test_flow_pass(int frames);
+    int source;
+    int closed;
+    int open;
+    int closed_window;
+    int first_frames;
+    longint start_cycle;
+    longint start_bytes;
+    longint limit;
+    real rate;
+    source = tile_at(0, 0);
+    closed = NumTiles;
+    open = tile_at(CFG.mesh_x - 1, CFG.mesh_y - 1);
+    closed_window = 4;
+    connect(source, closed, closed_window);
+    connect(source, open, StreamDefaultWindow);
+    resume();
+    set_delays(0, 0);
+
+    // An access point that takes no beat returns no credit, so one packet more than the window
+    // waits at the sender
+    step($sformatf("%0d one-packet frames from tile %0d to access point %0d, which takes nothing",
+                   closed_window + 1, source, closed));
+    rxs[closed].hold = 1'b1;
+    for (int i = 0; i <= closed_window; i++) txs[source].send(make_frame(source, closed, 8));
+    repeat (500) @(posedge clk_tile);
+
+    step($sformatf("%0d back-to-back 128-byte frames from tile %0d to tile %0d", frames, source,
+                   open));
+    first_frames = rxs[open].frames_received;
+    fork
+      begin
+        for (int i = 0; i < frames; i++) begin
+          while (txs[source].queue.size() >= 4) @(posedge clk_tile);
+          txs[source].send(make_frame(source, open, 8));
+        end
+      end
+      begin
+        limit = tile_cycle + 40 * frames + 20000;
+        while (rxs[open].frames_received < first_frames + 8 && tile_cycle < limit)
+          @(posedge clk_tile);
+        start_cycle = tile_cycle;
+        start_bytes = rxs[open].bytes_received;
+        while (rxs[open].frames_received < first_frames + frames && tile_cycle < limit)
+          @(posedge clk_tile);
+      end
+    join
+    if (rxs[open].frames_received < first_frames + frames) begin
+      report_error("test", $sformatf(
+                   "%0d of %0d frames reached tile %0d while access point %0d held its window closed",
+                   rxs[open].frames_received - first_frames, frames, open, closed));
+    end else begin
+      rate = real'(rxs[open].bytes_received - start_bytes) / real'(tile_cycle - start_cycle);
+      step($sformatf("open flow: %0.2f bytes per tile cycle (%0.1f%% of the port) with the other flow closed",
+                     rate, 100.0 * rate / TileBytesPerCycle));
+    end
+
+    step("one more frame to the closed access point, then its port opens");
+    txs[source].send(make_frame(source, closed, 8));
+    repeat (200) @(posedge clk_tile);
+    rxs[closed].hold = 1'b0;
+    wait_delivered();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
 
@@ -1677,6 +1781,8 @@ module cld_top_stream_tb;
       "network_reset": test_network_reset();
       "drain_rewrite": test_drain_rewrite();
       "bandwidth": test_bandwidth(3000, 8000);
+      "flow_pass": test_flow_pass(count);
+      "move_window": test_move_window();
       "random": begin
         for (int e = 0; e < NumEndpoints; e++) sources.push_back(e);
         plan_random(3, sources, sources, plan_source, plan_destination, plan_window);
