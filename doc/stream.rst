@@ -163,8 +163,10 @@ of its sequence number.
 
 The endpoint also refuses a write of RX_WINDOW that changes its base or size
 while a packet of that flow is in the receiver, from the cycle its head flit
-arrives until its last word has been read. While DRAINED reads 1 no packet
-is in a receiver, so this rule refuses nothing at the ports of the block. It keeps an
+arrives until its last word has been read, and in any cycle in which the head
+of a data packet arrives at the endpoint. While DRAINED reads 1 no packet is
+in a receiver or on its way, so this rule refuses nothing at the ports of the
+block. It keeps an
 endpoint consistent where it is written without the drain rule. A write of
 the same base and size is always taken.
 

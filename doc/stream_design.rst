@@ -237,8 +237,10 @@ that is not ready, and the loaded slot is still marked ready at the load.
 Each flow also counts its packets from the cycle a head is accepted at
 arrival until the read engine has finished the packet. The register block
 refuses a write of RX_WINDOW that changes the base or size while the count is
-not zero or a head of that flow arrives in the same cycle. A packet therefore
-never lands by one window and is looked up by another.
+not zero or any data head arrives in the same cycle. A packet therefore never
+lands by one window and is looked up by another. The arriving head is not
+matched to its flow for this, which keeps the context match off the register
+write path.
 
 Credits owed are counted per flow. Whenever the single credit-packet register
 is empty, the picker takes a flow that is owed credits and moves its whole

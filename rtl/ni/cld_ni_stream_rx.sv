@@ -493,7 +493,9 @@ module cld_ni_stream_rx
   assign flow_expected_o = expected_q;
 
   // Count each flow's packets from arrival until read
-  // A window moves only while this count is zero, so no packet of the flow sits in the old window.
+  // A window moves only while this count is zero and no data head arrives, so no packet of the
+  // flow sits in the old window. Any arriving head counts, which keeps the context match off the
+  // register write path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
@@ -506,7 +508,7 @@ module cld_ni_stream_rx
   end
 
   for (genvar f = 0; f < Flows; f++) begin : gen_busy
-    assign flow_busy_o[f] = (held_q[f] != '0) || (arrive_accept && match_flow == flow_t'(f));
+    assign flow_busy_o[f] = (held_q[f] != '0) || arrive_data_head;
   end
 
   // Read packets out in order
