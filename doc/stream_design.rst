@@ -210,16 +210,16 @@ as in the memory build's reorder buffer. Each request VC has its own record
 of the packet in progress, because packets of different VCs interleave at
 ejection. A slot becomes ready when its tail flit has been written.
 
-The flow picker considers every enabled flow whose next expected slot is
-ready and grants one with an age arbiter. Each flow holds a ready flag for its
-head slot, so the arbiter reads flops only. The flag is set when a tail
-completes the head slot. On a load it takes the ready bit of the flow's next
-slot, which is selected ahead of the grant, or stays clear for a window of one
-slot, whose next slot is the one being loaded. A write of RX_FLOW or RX_WINDOW
-clears the flag, and in the next cycle it is read again from the new head
-slot, so the flow waits one cycle after such a write. Once a frame has started at the
-receive port, only its flow is granted until the packet with its last word
-has been loaded. Loading a packet frees its slot flag and advances the flow's
+The flow picker considers every enabled flow whose next expected slot is ready
+and grants one with an age arbiter. Each flow holds a ready flag for its head
+slot, so the arbiter reads flops only. The flag is set when a tail completes
+the head slot. On a load it takes the ready bit of the flow's next slot, which
+is selected ahead of the grant, or stays clear for a window of one slot, whose
+next slot is the one being loaded. A write of RX_FLOW or RX_WINDOW clears the
+flag, and in the next cycle it is read again from the new head slot, so the
+flow waits one cycle after such a write. Once a frame has started at the
+receive port, only its flow is granted until the packet with its last word has
+been loaded. Loading a packet frees its slot flag and advances the flow's
 expected sequence number. The read engine then reads one word per cycle into
 the three-word receive queue. An ejection write has priority over a read of
 the same bank, and the read waits one cycle. When the packet's last word has
@@ -260,10 +260,10 @@ otherwise hold every other flow's packets, and their credits, behind it.
 Credit packets are never held. ``idle_o`` is registered and is high when DRAIN
 has been seen, every enabled transmit context has its full window of credits,
 no flow has a frame in progress at injection (a flag per flow, set when a
-packet leaves that does not end its frame), no flit is in the injection register, no
-credit is owed, the refused-source queue is empty, no link credit waits and no
-credit packet waits. Note that DRAINED therefore also waits for the endpoint
-side to supply the rest of a frame that has started.
+packet leaves that does not end its frame), no flit is in the injection
+register, no credit is owed, the refused-source queue is empty, no link credit
+waits and no credit packet waits. Note that DRAINED therefore also waits for
+the endpoint side to supply the rest of a frame that has started.
 
 Endpoint reset
 --------------
@@ -287,19 +287,18 @@ delivered whole.
 Checks
 ------
 
-Each module ends with concurrent assertions. They cover the handshakes
-(stable words while stalled, nothing offered or accepted while the endpoint
-side is in reset), link credits never above four and never used up, window
-credits never above the window and never returned twice, no new frame
-started while draining, no packet buffer overwritten, no packet landing on a
-full slot or on the slot being loaded, a held head slot equal to
-``base + (expected & (size - 1))`` in every cycle, a ready flag equal to the
-head slot's ready bit outside the cycle after a register write, a packet
-started only by a flow without a frame on its way exactly when it starts a
-frame, no packet count above 65, no slot read before its
-words arrived, no write into the slot being read, no overflow of the receive
-queue or the refused-source queue, and never more ejection credits held or
-waiting on a VC than the router has buffers.
+Each module ends with concurrent assertions. They cover the handshakes (stable
+words while stalled, nothing offered or accepted while the endpoint side is in
+reset), link credits never above four and never used up, window credits never
+above the window and never returned twice, no new frame started while
+draining, no packet buffer overwritten, no packet landing on a full slot or on
+the slot being loaded, a held head slot equal to ``base + (expected & (size - 1))``
+in every cycle, a ready flag equal to the head slot's ready bit outside the
+cycle after a register write, the packets of one flow leaving in frame order,
+no packet count above 65, no slot read before its words arrived, no write into
+the slot being read, no overflow of the receive queue or the refused-source
+queue, and never more ejection credits held or waiting on a VC than the router
+has buffers.
 
 Unit testbench
 --------------
