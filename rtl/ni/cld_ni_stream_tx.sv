@@ -293,7 +293,7 @@ module cld_ni_stream_tx
         buf_keep_q[fill_q] <= '0;
         fill_q <= !fill_q;
       end
-      // Refill the buffer that was passed, because the other one still waits
+      // Fill next the buffer that left ahead of the older one
       if ((lane_send[LaneData] || lane_send[LaneExpress]) && data_tail) begin
         buf_full_q[send_buf] <= 1'b0;
         if (buf_full_q[fill_q]) begin
