@@ -34,6 +34,8 @@ module cld_mesh_harness
   int run_cycles;
   int warmup_cycles;
   real target;
+  string load_list;
+  bit instrument;
 
   // Clock and reset
   logic clk;
@@ -76,6 +78,21 @@ module cld_mesh_harness
       .route_err_o       (route_err)
   );
 
+  // Link monitor, on for the express test and with +instrument
+  bit monitor_on = 1'b0;
+
+  cld_mesh_monitor #(
+      .CFG(CFG)
+  ) u_monitor (
+      .clk_i       (clk),
+      .enable_i    (monitor_on),
+      .cycle_i     (cycle),
+      .patience_i  (patience),
+      .in_flit_i   (u_mesh.router_in_flit),
+      .out_flit_i  (u_mesh.router_out_flit),
+      .out_credit_i(u_mesh.router_out_credit)
+  );
+
   // Endpoints and flows
   int endpoint_node[Endpoints];
   int endpoint_port[Endpoints];
@@ -114,6 +131,19 @@ module cld_mesh_harness
   localparam int ModeRandom = 1;
   localparam int ModeSaturation = 2;
   localparam int ModeExpress = 3;
+  localparam int ModeOpenLoop = 4;
+
+  // Open-loop measurement: creation chance per tile and cycle in millionths,
+  // source backlog in flits, and a latency histogram of the window
+  localparam int ChanceScale = 1_000_000;
+  localparam int LatencyBins = 32768;
+  int create_chance = 0;
+  longint source_backlog = 0;
+  longint window_created = 0;
+  real backlog_sum[2];
+  longint latency_count = 0;
+  real latency_sum = 0.0;
+  int latency_bins[LatencyBins];
 
   logic [31:0] random_state;
 
@@ -152,6 +182,8 @@ module cld_mesh_harness
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("warmup=%d", warmup_cycles)) warmup_cycles = 2000;
     if (!$value$plusargs("target=%f", target)) target = 0.0;
+    if (!$value$plusargs("loads=%s", load_list)) load_list = "";
+    instrument = $test$plusargs("instrument");
     trace = $test$plusargs("trace");
     random_state = 32'(seed) * 32'd2654435761 + 32'd1;
     if (random_state == 0) random_state = 1;
@@ -182,6 +214,7 @@ module cld_mesh_harness
     packet.kind = kind;
     packet.length = length;
     packet.hops = cld_model_route_length(packet.src_node, packet.dst_node);
+    packet.create_cycle = cycle;
     packet.inject_cycle = -1;
     packet.eject_cycle = -1;
     packets.push_back(packet);
@@ -289,8 +322,27 @@ module cld_mesh_harness
       receiving[endpoint][vc] = -1;
       if (is_tile(endpoint) && cycle >= window_start && cycle < window_end) begin
         window_flits += packet.length;
+        if (traffic_mode == ModeOpenLoop) record_latency(int'(cycle - packet.create_cycle));
       end
     end
+  endfunction
+
+  // Count one open-loop latency, from creation to the tail at the sink
+  function automatic void record_latency(int latency);
+    latency_count++;
+    latency_sum += real'(latency);
+    latency_bins[latency < LatencyBins ? latency : LatencyBins-1]++;
+  endfunction
+
+  // Latency below which a share of the window's packets arrived
+  function automatic int latency_percentile(real share);
+    longint needed = longint'($ceil(share * real'(latency_count)));
+    longint seen = 0;
+    for (int bin = 0; bin < LatencyBins; bin++) begin
+      seen += latency_bins[bin];
+      if (seen >= needed && seen > 0) return bin;
+    end
+    return 0;
   endfunction
 
   // Latency bounds: zero load and express
@@ -386,6 +438,7 @@ module cld_mesh_harness
     end
     credits[endpoint][vc]--;
     send_index[endpoint][vc]++;
+    if (traffic_mode == ModeOpenLoop) source_backlog--;
     if (send_index[endpoint][vc] == packet.length) begin
       void'(send_queue[endpoint][vc].pop_front());
       send_index[endpoint][vc] = 0;
@@ -443,6 +496,16 @@ module cld_mesh_harness
             do dst = next_random(Tiles); while (dst == src);
             void'(new_packet(src, dst, cls, KindAdaptive, max_length));
           end
+        end
+        ModeOpenLoop: begin
+          int dst;
+          int cls;
+          if (!is_tile(src) || next_random(ChanceScale) >= create_chance) continue;
+          do dst = next_random(Tiles); while (dst == src);
+          cls = next_random(2);
+          void'(new_packet(src, dst, cls, KindAdaptive, max_length));
+          source_backlog += max_length;
+          if (cycle >= window_start && cycle < window_end) window_created += max_length;
         end
         ModeExpress: begin
           int dst;
@@ -811,6 +874,152 @@ module cld_mesh_harness
     wait_delivered(50000);
   endtask
 
+  // Parse a comma-separated list of offered loads
+  function automatic void parse_loads(string text, ref real loads[$]);
+    int start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) loads.push_back(text.substr(start, i - 1).atoreal());
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // Drop packets that have not left their source, deliver the rest and
+  // expect an idle network, so the next load starts from an empty mesh
+  task automatic drain_openloop();
+    int waited = 0;
+    int in_flight;
+    traffic_mode = ModeIdle;
+    for (int e = 0; e < Endpoints; e++) begin
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        while (send_queue[e][vc].size() > (send_index[e][vc] > 0 ? 1 : 0)) begin
+          void'(send_queue[e][vc].pop_back());
+        end
+      end
+    end
+    do begin
+      in_flight = 0;
+      foreach (packets[i]) begin
+        if (packets[i].inject_cycle >= 0 && !packets[i].delivered) in_flight++;
+      end
+      if (in_flight > 0) repeat (50) @(posedge clk);
+      waited += 50;
+    end while (in_flight > 0 && waited < 20000);
+    if (in_flight > 0) fail($sformatf("%0d packets still in the mesh after the load", in_flight));
+
+    // Wait for the last credits
+    waited = 0;
+    while (waited < 500) begin
+      bit all_idle = 1'b1;
+      for (int n = 0; n < Nodes; n++) if (node_live(CFG, n) && !idle[n]) all_idle = 1'b0;
+      if (all_idle) break;
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 500) fail("mesh did not report idle between loads");
+
+    // Forget the delivered and dropped packets
+    packets.delete();
+    delivered_count = 0;
+    last_progress = cycle;
+  endtask
+
+  // Offer one load with Bernoulli creation and measure the window
+  task automatic measure_load(input real load, output bit stable, output real accepted);
+    real offered;
+    real mean_backlog[2];
+    real latency_mean;
+    int half_end;
+    bit keeps_up;
+    bit grows;
+    string verdict;
+
+    // Start the point
+    create_chance = int'(load / real'(max_length) * real'(ChanceScale));
+    source_backlog = 0;
+    window_created = 0;
+    window_flits = 0;
+    backlog_sum = '{0.0, 0.0};
+    latency_count = 0;
+    latency_sum = 0.0;
+    foreach (latency_bins[bin]) latency_bins[bin] = 0;
+    window_start = cycle + warmup_cycles;
+    window_end = window_start + run_cycles;
+    half_end = run_cycles / 2;
+    if (instrument) u_monitor.start_window(window_start, window_end);
+    traffic_mode = ModeOpenLoop;
+
+    // Sample the backlog every cycle of the window
+    while (cycle < window_end && errors < 20) begin
+      @(posedge clk);
+      if (cycle >= window_start && cycle < window_end) begin
+        backlog_sum[cycle - window_start < half_end ? 0 : 1] += real'(source_backlog);
+      end
+    end
+
+    // Judge the point
+    offered = real'(window_created) / real'(Tiles) / real'(run_cycles);
+    accepted = real'(window_flits) / real'(Tiles) / real'(run_cycles);
+    mean_backlog[0] = backlog_sum[0] / real'(half_end);
+    mean_backlog[1] = backlog_sum[1] / real'(run_cycles - half_end);
+    latency_mean = latency_count > 0 ? latency_sum / real'(latency_count) : 0.0;
+    keeps_up = accepted >= 0.98 * offered;
+    grows = mean_backlog[1] > mean_backlog[0] + real'(Tiles * max_length);
+    stable = keeps_up && !grows;
+    verdict = "stable";
+    if (!keeps_up) verdict = "saturated";
+    else if (grows) verdict = "backlog grows";
+    $display(
+        "%s: load %.3f created %.4f accepted %.4f (%.1f%%) latency mean %.1f p99 %0d backlog %.0f to %.0f flits %s",
+        test_name, load, offered, accepted, offered > 0.0 ? 100.0 * accepted / offered : 0.0,
+        latency_mean, latency_percentile(0.99), mean_backlog[0], mean_backlog[1], verdict);
+
+    // Expect the generator to offer what was asked
+    if (offered < 0.9 * load || offered > 1.1 * load) begin
+      fail($sformatf("created %.4f flit/node/cycle at an offered load of %.3f", offered, load));
+    end
+    if (instrument) u_monitor.report(load);
+    drain_openloop();
+  endtask
+
+  // Sweep offered loads and report the highest stable one
+  task automatic run_openloop();
+    real loads[$];
+    real saturation = 0.0;
+    real lowest_unstable = 1.0;
+    real accepted;
+    bit stable;
+    bit custom = load_list != "";
+    $display("%s: %s tables, %0d-flit packets, warm-up %0d cycles, window %0d cycles", test_name,
+             tables, max_length, warmup_cycles, run_cycles);
+
+    // Take the given loads, or 0.05 to 0.40 in steps of 0.05 and then every
+    // 0.01 between the highest stable step and the next
+    if (custom) parse_loads(load_list, loads);
+    else for (int step = 1; step <= 8; step++) loads.push_back(0.05 * step);
+    for (int point = 0; point < loads.size() && errors < 20; point++) begin
+      measure_load(loads[point], stable, accepted);
+      if (stable && loads[point] > saturation) saturation = loads[point];
+      if (!stable && loads[point] < lowest_unstable) lowest_unstable = loads[point];
+      if (!custom && !stable && point < 8 && point > 0 && loads.size() == 8) begin
+        for (int fine = 1; fine <= 4; fine++) loads.push_back(loads[point-1] + 0.01 * fine);
+      end
+    end
+
+    // Report the figure
+    if (lowest_unstable < saturation) begin
+      $display("%s: note that the load %.3f was unstable below the highest stable load", test_name,
+               lowest_unstable);
+    end
+    $display("%s: saturation %.3f flit/node/cycle with %s tables by the open-loop method, %s",
+             test_name, saturation, tables, target > 0.0 ? $sformatf("target %.3f", target) :
+             "reported only");
+    if (saturation < target) begin
+      fail($sformatf("saturation %.3f below %.3f", saturation, target));
+    end
+  endtask
+
   task automatic run_express();
     traffic_mode = ModeExpress;
     repeat (run_cycles) begin
@@ -824,6 +1033,13 @@ module cld_mesh_harness
     traffic_mode = ModeIdle;
     $display("%s: %0d express packets, worst margin to 3h+16 is %0d cycles", test_name,
              express_delivered, express_worst_margin);
+
+    // Trace the worst packet and expect the monitor to agree on its margin
+    u_monitor.print_worst();
+    if (u_monitor.express_worst_margin != express_worst_margin) begin
+      fail($sformatf("link monitor finds a worst margin of %0d cycles",
+                     u_monitor.express_worst_margin));
+    end
     if (express_delivered == 0) fail("no express packet was delivered");
     wait_delivered(100000);
   endtask
@@ -846,6 +1062,7 @@ module cld_mesh_harness
       waited++;
     end
     engine_on = 1'b0;
+    if (u_monitor.mismatches > 0) fail($sformatf("link monitor found %0d faults", u_monitor.mismatches));
     if (waited >= 500) begin
       fail("mesh did not report idle after traffic");
       for (int n = 0; n < Nodes; n++) begin
@@ -904,6 +1121,14 @@ module cld_mesh_harness
       flows_from[cld_model_flow_source(f)].push_back(f);
     end
 
+    // Give the monitor the routes
+    for (int n = 0; n < Nodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int d = 0; d < Nodes; d++) begin
+        u_monitor.set_route(n, d, cld_model_adaptive_mask(n, d), cld_model_escape_port(n, d));
+      end
+    end
+
     // Reset with idle inputs
     for (int e = 0; e < Endpoints; e++) begin
       for (int vc = 0; vc < NumVcs; vc++) begin
@@ -925,6 +1150,7 @@ module cld_mesh_harness
     cfg_req.drain <= 1'b0;
     last_progress = cycle;
     engine_on = 1'b1;
+    monitor_on = instrument || test_name == "express";
     $display("%s: tables loaded, starting traffic at cycle %0d", test_name, cycle);
 
     case (test_name)
@@ -934,6 +1160,7 @@ module cld_mesh_harness
       "ring": run_ring();
       "random": run_random();
       "saturation": run_saturation();
+      "openloop": run_openloop();
       "express": run_express();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -21,6 +21,7 @@ package cld_mesh_tb_pkg;
     int kind;
     int length;
     int hops;
+    longint create_cycle;
     longint inject_cycle;
     longint eject_cycle;
     bit delivered;
@@ -62,6 +63,38 @@ package cld_mesh_tb_pkg;
       value.payload = payload(index);
       return value;
     endfunction
+  endclass
+
+  // One router passed by a packet, as seen on the links
+  class cld_hop_record;
+    int node;
+    int in_port;
+    int out_port;
+    int vc;
+    longint arrive;
+    longint depart;
+    string contenders;
+  endclass
+
+  // A packet followed by the link monitor from injection to ejection
+  class cld_packet_track;
+    int id;
+    int src_node;
+    int dst_node;
+    int dst_port;
+    int cls;
+    int start_kind;
+    int kind;
+    longint inject;
+    longint eject;
+    longint arrive;
+    int node;
+    int in_port;
+    int in_vc;
+    int hops;
+    int routers;
+    int fallback_router;
+    cld_hop_record path[$];
   endclass
 
 endpackage

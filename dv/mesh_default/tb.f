@@ -13,5 +13,6 @@ rtl/common/cld_arb_prio_age.sv
 dv/model/cld_topo.c
 dv/model/cld_route.c
 dv/mesh/cld_mesh_tb_pkg.sv
+dv/mesh/cld_mesh_monitor.sv
 dv/mesh/cld_mesh_harness.sv
 dv/mesh/cld_mesh_tb.sv
