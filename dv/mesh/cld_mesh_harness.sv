@@ -980,6 +980,7 @@ module cld_mesh_harness
       fail($sformatf("created %.4f flit/node/cycle at an offered load of %.3f", offered, load));
     end
     if (instrument) u_monitor.report(load);
+    $fflush();
     drain_openloop();
   endtask
 
@@ -1027,6 +1028,7 @@ module cld_mesh_harness
       if (cycle % 20000 == 0) begin
         $display("%s: cycle %0d, %0d express packets, worst margin %0d", test_name, cycle,
                  express_delivered, express_worst_margin);
+        $fflush();
       end
       if (errors >= 20) break;
     end

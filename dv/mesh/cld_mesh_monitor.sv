@@ -33,6 +33,7 @@ module cld_mesh_monitor
     longint sent;
     int id;
     int vc;
+    int from_port;
     logic head;
     logic tail;
     longint inject;
@@ -89,6 +90,7 @@ module cld_mesh_monitor
   int mismatches = 0;
   int express_count = 0;
   int express_worst_margin = 1000;
+  int express_passed = 0;
   cld_packet_track express_worst;
 
   // Loop up to variables, which Verilator does not unroll
@@ -274,6 +276,36 @@ module cld_mesh_monitor
     end
   endfunction
 
+  // Find express front flits that could have used an output which a
+  // best-effort flit took in the same allocation cycle
+  function automatic void check_express_priority(longint now);
+    longint at = now - 2;
+    for (int n = 0; n < node_limit; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int o = 0; o < port_limit; o++) begin
+        cld_flit_t flit = out_flit_i[n][o];
+        if (!present[n][o] || !flit.valid || int'(flit.vc) % 3 == KindExpress) continue;
+        for (int p = 0; p < port_limit; p++) begin
+          for (int vc = KindExpress; vc < vc_limit; vc += 3) begin
+            queued_flit_t front;
+            if (input_queue[n][p][vc].size() == 0) continue;
+            front = input_queue[n][p][vc][0];
+            if (front.arrive + 1 > at || front_since[n][p][vc] > at) continue;
+            if (!could_use(n, p, vc, front, o, at)) continue;
+            express_passed++;
+            if (express_passed <= 10 && tracks.exists(front.id)) tracks[front.id].flagged = 1'b1;
+            if (express_passed <= 10) begin
+              $display(
+                  "monitor [%0d]: express packet %0d at router %s port %s (on the link at %0d) could have used port %s with %0d credits (last tail on it at %0d), which VC %0d took",
+                  now, front.id, node_name(n), port_name(p), front.arrive, port_name(o),
+                  credit_view[n][o][vc], tail_cycle[n][o][vc], flit.vc);
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Link events
 
@@ -344,7 +376,9 @@ module cld_mesh_monitor
         end
         if (entry.tail) what = {what, " tail"};
         hop.contenders = {
-          hop.contenders, $sformatf(" [%0d] packet %0d VC %0d %s", entry.sent, entry.id, entry.vc, what)
+          hop.contenders, $sformatf(
+              " [%0d] packet %0d from %s VC %0d %s", entry.sent, entry.id, port_name(entry.from_port),
+              entry.vc, what)
         };
       end
       track.path.push_back(hop);
@@ -361,7 +395,7 @@ module cld_mesh_monitor
       express_worst_margin = margin;
       express_worst = track;
     end
-    if (margin < 0) print_trace(track);
+    if (margin < 0 || track.flagged) print_trace(track);
   endfunction
 
   function automatic void print_trace(cld_packet_track track);
@@ -389,6 +423,8 @@ module cld_mesh_monitor
     if (express_count == 0) return;
     $display("monitor: %0d express packets, worst margin to 3h+16 is %0d cycles", express_count,
              express_worst_margin);
+    $display("monitor: %0d cycles in which a best-effort flit took an output that a waiting express flit could use",
+             express_passed);
     print_trace(express_worst);
   endfunction
 
@@ -450,6 +486,7 @@ module cld_mesh_monitor
         sent: cycle_i,
         id: id,
         vc: vc,
+        from_port: in_port,
         head: flit.head,
         tail: flit.tail,
         inject: tracks.exists(id) ? tracks[id].inject : -1,
@@ -584,7 +621,8 @@ module cld_mesh_monitor
       // Apply the credits that allocation can use in the cycle checked below
       for (int n = 0; n < node_limit; n++) begin
         for (int p = 0; p < port_limit; p++) begin
-          cld_credit_t credit = credit_delay[CreditDelay-1][n][p];
+          cld_credit_t credit;
+          credit = credit_delay[CreditDelay-1][n][p];
           if (credit.valid && credit_view[n][p][credit.vc] < VcDepth) credit_view[n][p][credit.vc]++;
         end
       end
@@ -602,6 +640,7 @@ module cld_mesh_monitor
 
       // Count allocation loss before this cycle's flits change the VC state
       if (in_window(cycle_i)) count_loss(cycle_i);
+      check_express_priority(cycle_i);
       for (int n = 0; n < node_limit; n++) begin
         if (!node_live(CFG, n)) continue;
         for (int p = 0; p < port_limit; p++) begin

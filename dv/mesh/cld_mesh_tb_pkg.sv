@@ -94,6 +94,7 @@ package cld_mesh_tb_pkg;
     int hops;
     int routers;
     int fallback_router;
+    bit flagged;
     cld_hop_record path[$];
   endclass
 
