@@ -36,6 +36,7 @@ module cld_mesh_harness
   real target;
   string load_list;
   bit instrument;
+  bit express_priority;
 
   // Clock and reset
   logic clk;
@@ -184,6 +185,7 @@ module cld_mesh_harness
     if (!$value$plusargs("target=%f", target)) target = 0.0;
     if (!$value$plusargs("loads=%s", load_list)) load_list = "";
     instrument = $test$plusargs("instrument");
+    express_priority = $test$plusargs("express_priority");
     trace = $test$plusargs("trace");
     random_state = 32'(seed) * 32'd2654435761 + 32'd1;
     if (random_state == 0) random_state = 1;
@@ -1041,6 +1043,10 @@ module cld_mesh_harness
     if (u_monitor.express_worst_margin != express_worst_margin) begin
       fail($sformatf("link monitor finds a worst margin of %0d cycles",
                      u_monitor.express_worst_margin));
+    end
+    if (express_priority && u_monitor.express_passed > 0) begin
+      fail($sformatf("best-effort flits took an output from a waiting express flit in %0d cycles",
+                     u_monitor.express_passed));
     end
     if (express_delivered == 0) fail("no express packet was delivered");
     wait_delivered(100000);

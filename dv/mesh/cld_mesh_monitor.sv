@@ -190,13 +190,19 @@ module cld_mesh_monitor
   // Usable output check
 
   // An output VC as allocation sees it
-  function automatic bit vc_ready(int node, int port, int vc, bit empty_rule);
-    if (holder[node][port][vc] >= 0 || credit_view[node][port][vc] == 0) return 1'b0;
-    return !empty_rule || credit_view[node][port][vc] == VcDepth;
+  // Take an output VC as free from the allocation cycle in which its last
+  // tail is on the link, two cycles after that tail was granted. Traces of
+  // express heads behind an express tail show this timing.
+  function automatic bit vc_free(int node, int port, int vc, longint at);
+    return holder[node][port][vc] < 0 && tail_cycle[node][port][vc] <= at;
   endfunction
 
-  function automatic bit adaptive_grantable(int node, int port, int vc);
-    if (holder[node][port][vc] >= 0) return 1'b0;
+  function automatic bit vc_ready(int node, int port, int vc, longint at);
+    return vc_free(node, port, vc, at) && credit_view[node][port][vc] > 0;
+  endfunction
+
+  function automatic bit adaptive_grantable(int node, int port, int vc, longint at);
+    if (!vc_free(node, port, vc, at)) return 1'b0;
     return leaves_mesh(node, port) || credit_view[node][port][vc] == VcDepth;
   endfunction
 
@@ -230,22 +236,22 @@ module cld_mesh_monitor
     end
 
     // Escape and express heads use the escape port alone
-    if (kind != KindAdaptive) return port == escape && vc_ready(node, port, vc, 1'b0);
+    if (kind != KindAdaptive) return port == escape && vc_ready(node, port, vc, at);
 
     // Adaptive heads qualify on a grantable VC with a credit, or fall back
     for (int p = 0; p < port_limit; p++) begin
       if (!considered[p]) continue;
-      if (adaptive_grantable(node, p, vc)) begin
+      if (adaptive_grantable(node, p, vc, at)) begin
         any_grantable = 1'b1;
         if (credit_view[node][p][vc] > 0) any_qualifies = 1'b1;
       end
     end
-    if (considered[port] && adaptive_grantable(node, port, vc) && credit_view[node][port][vc] > 0)
+    if (considered[port] && adaptive_grantable(node, port, vc, at) && credit_view[node][port][vc] > 0)
       return 1'b1;
     waited = at - (front.arrive + 1 > front_since[node][in_port][vc] ?
                    front.arrive + 1 : front_since[node][in_port][vc]);
     return port == escape && !any_qualifies && (!any_grantable || waited >= patience_i) &&
-        vc_ready(node, port, base + KindEscape, 1'b0);
+        vc_ready(node, port, base + KindEscape, at);
   endfunction
 
   // Count the outputs that stayed idle in allocation cycle at while a front
