@@ -237,11 +237,19 @@ measurements, run in the default-configuration build.
        requests going to access points, plus single-flit express packets
        regulated by a token bucket of 13/256 flit per cycle and depth 4 at
        every endpoint. Every express packet must arrive within 3h+16 cycles
-       of its escape route.
+       of its escape route. The link monitor follows every express packet
+       and prints the path of the one with the least margin.
+   * - ``small_openloop``
+     - small
+     - The open-loop measurement described below at two loads with short
+       windows and the link monitor on. The lower load (0.10) must be
+       stable, which checks the method rather than a target of the
+       requirements.
 
 The full-length measurements repeat the saturation test with a window of
-20,000 cycles for both kinds of table, and run the express test for 200,000
-cycles on two seeds.
+20,000 cycles for both kinds of table, run the open-loop sweep
+(``saturation_openloop_adaptive``, ``saturation_openloop_escape``), and run
+the express test for 200,000 cycles on two seeds.
 
 Cover points
 ------------
@@ -320,6 +328,13 @@ loaded.
    * - ``+warmup``, ``+cycles``, ``+target``
      - 2000, 20000, 0
      - measurement window and the throughput the test must reach
+   * - ``+loads``
+     - the sweep
+     - offered loads of the open-loop test, comma separated (for example
+       ``+loads=0.15,0.30``)
+   * - ``+instrument``
+     - off
+     - report the link monitor's figures after each open-loop load
    * - ``+trace``
      - off
      - print every flit and credit at the endpoints
@@ -640,3 +655,663 @@ express packets. ``express_short`` met it with a margin of 2, and
 ``saturation_short`` accepted 0.159 flit/node/cycle, against the 0.28 it
 asks for. Every measurement above was repeated on the rewritten router input
 buffers and gave the same figures.
+
+Open-loop saturation measurement
+--------------------------------
+
+The saturation target is measured by the open-loop method of the
+requirements. Every tile creates five-flit packets by a Bernoulli process at
+the offered load L, in flit/node/cycle, so a packet is created with chance
+L/5 in each cycle. Each packet goes to a tile drawn uniformly from the other
+55, in the request or the response class with equal chance, and waits in
+an unbounded source queue of its class. The sender injects it on the
+adaptive VC of its class, and the sinks are always ready. Latency counts from
+the cycle a packet is created to the cycle its tail reaches the sink.
+
+Each load runs 5,000 warm-up cycles and a 20,000-cycle window. The testbench
+reports for the window:
+
+- the offered load as created, in flits created per tile and cycle;
+- the accepted load, in flits of the packets whose tail reached a tile;
+- the mean and 99th-percentile latency of those packets;
+- the mean total source backlog, in flits, over the first and the second
+  half of the window.
+
+A load is stable when the accepted load is at least 98% of the load as
+created and the mean backlog of the second half is not above that of the
+first half by more than one packet per tile (280 flits at 8x8). The margin
+keeps the random swing of a stable queue from counting as growth. Above
+saturation a queue grows by thousands of flits in the window, so the margin
+does not move the figure. The saturation throughput is the highest stable
+load. If a lower load was unstable, the test says so.
+
+Without ``+loads`` the test sweeps 0.05 to 0.40 in steps of 0.05, then adds
+the four loads 0.01 apart between the highest stable step and the next
+step. Between loads the testbench stops creating packets, drops those that
+have not left their source, delivers the rest and waits for every router to
+report idle. The next load therefore starts from an empty network with the
+same tables. The generator is not reseeded, so each load draws its own
+traffic. With adaptive tables the test fails below the target of 0.28
+flit/node/cycle, and with escape-only tables it only reports the figure.
+
+You run the sweep with ``make measure`` (``mesh_default`` tests
+``saturation_openloop_adaptive`` and ``saturation_openloop_escape``), and a
+single load with, for example, ``+test=openloop +loads=0.15 +instrument``.
+
+Link monitor
+~~~~~~~~~~~~
+
+``cld_mesh_monitor`` watches the link arrays inside ``cld_mesh``: the flit
+into every router port, the flit out of every router port and the credits
+into every router output. It sees no router internals. It follows every
+packet by the identifier in its head, keeps a copy of every input VC's
+contents and every output VC's holder and credits, and checks on every flit:
+
+- a head leaves on a port its table permits for its VC kind (a port of the
+  adaptive mask on the adaptive VC, the escape port on the escape and express
+  VCs, the header's port at the destination), in its own class;
+- a packet on the escape or express VC stays on that kind of VC;
+- no head enters an output VC held by another packet, and no flit leaves
+  without a credit on its output VC;
+- no credit returns beyond the depth, and no input VC holds more than four
+  flits;
+- flits leave every input VC in the order they arrived.
+
+A fault fails the test. The monitor runs in the express test and, with
+``+instrument``, in the open-loop test, where it reports after each load:
+
+.. list-table:: Link monitor figures
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Meaning
+   * - Hop shares
+     - Heads and flits on router-to-router links, split into escape, adaptive
+       and express VCs
+   * - Fall-back
+     - Share of the adaptive packets ejected in the window that took an
+       escape VC somewhere, the router along the path where they did (the
+       source router is 1), and the routers where most fall-backs happen
+   * - Cut loads
+     - Flits per cycle on every link of the cuts between rows 3 and 4 and
+       between columns 3 and 4, per VC, with the share of cycles each output
+       VC was held or owed credits, and the six busiest router links
+   * - Allocation loss
+     - Share of output cycles on router links in which the output sent
+       nothing while the front flit of some input VC of that router could
+       have used it. A second figure counts only the cycles in which that
+       input port sent nothing at all.
+   * - Adaptive VC hold
+     - Cycles from a head taking an adaptive VC on a router link to the last
+       credit of its packet coming back, with the part after the tail
+
+The allocation loss is an estimate made from the links alone. A flit on an
+input link in cycle t can be allocated from cycle t+1, a flit on an output
+link in cycle t was allocated in cycle t-2, and a credit on a link in cycle t
+can be used from cycle t+1. A body flit can use the output that its packet
+holds when that VC has a credit. An escape or express head can use its own
+kind of VC on its escape port when that VC is free and has a credit. An
+adaptive head can use the adaptive VC of a port in its mask when that VC is
+free, has all four credits back on a router link and has a credit. It can
+use the escape VC on its escape port when no adaptive VC qualifies and
+either none is grantable or the head has waited for the patience. Because a
+head asks for one output VC per cycle, a head that asked for a VC another
+input won is counted as a loss on any other port it could have taken.
+
+Express traces
+~~~~~~~~~~~~~~
+
+For every express packet the monitor records each router it passes, the
+cycle its head was on the input link and the cycle it was on the output link.
+A head that is delayed at a router leaves later than three cycles after it
+arrived. For such a hop the monitor also records every flit that used the
+same output in between, with its cycle, packet and VC, and for a head its
+injection cycle and the cycle it arrived at that router. At the end of the
+express test the monitor prints the path of the express packet with the
+least margin to 3h+16, and it prints the path of every packet that misses
+the bound when it arrives. Its latency counts one cycle more than the link
+cycles, because the sink registers the flit. The test fails if the worst
+margin of the monitor differs from that of the scoreboard.
+
+Open-loop results
+~~~~~~~~~~~~~~~~~
+
+The sweeps below were run on the default configuration with seed 1 by
+``make measure`` (``mesh_default`` tests ``saturation_openloop_adaptive`` and
+``saturation_openloop_escape``). Latency is in cycles. Above saturation the
+latency covers only the packets that arrived in the window, so it depends on
+the window and shows no more than the trend.
+
+.. list-table:: Open-loop sweep, adaptive tables
+   :header-rows: 1
+
+   * - Offered
+     - Created
+     - Accepted
+     - Mean latency
+     - 99th percentile
+     - Backlog, first and second half (flits)
+     - Verdict
+   * - 0.05
+     - 0.0502
+     - 0.0501
+     - 26.8
+     - 50
+     - 6, 6
+     - stable
+   * - 0.10
+     - 0.1009
+     - 0.1009
+     - 29.4
+     - 58
+     - 13, 13
+     - stable
+   * - 0.15
+     - 0.1495
+     - 0.1495
+     - 33.9
+     - 81
+     - 21, 21
+     - stable
+   * - 0.16
+     - 0.1599
+     - 0.1600
+     - 35.6
+     - 94
+     - 24, 23
+     - stable
+   * - 0.17
+     - 0.1693
+     - 0.1694
+     - 41.2
+     - 156
+     - 45, 29
+     - stable
+   * - 0.18
+     - 0.1799
+     - 0.1800
+     - 54.7
+     - 372
+     - 89, 105
+     - stable
+   * - 0.19
+     - 0.1900
+     - 0.1856
+     - 316
+     - 8,012
+     - 3,326, 5,414
+     - saturated
+   * - 0.20
+     - 0.2006
+     - 0.1802
+     - 630
+     - 10,427
+     - 8,953, 20,374
+     - saturated
+   * - 0.25
+     - 0.2508
+     - 0.1734
+     - 2,034
+     - 16,179
+     - 43,204, 86,827
+     - saturated
+   * - 0.30
+     - 0.3004
+     - 0.1595
+     - 2,872
+     - 18,215
+     - 77,382, 156,038
+     - saturated
+   * - 0.35
+     - 0.3501
+     - 0.1501
+     - 4,404
+     - 19,700
+     - 112,190, 223,863
+     - saturated
+   * - 0.40
+     - 0.3997
+     - 0.1503
+     - 5,254
+     - 19,875
+     - 136,795, 275,962
+     - saturated
+
+.. list-table:: Open-loop sweep, escape-only tables
+   :header-rows: 1
+
+   * - Offered
+     - Created
+     - Accepted
+     - Mean latency
+     - 99th percentile
+     - Backlog, first and second half (flits)
+     - Verdict
+   * - 0.05
+     - 0.0502
+     - 0.0501
+     - 28.3
+     - 51
+     - 6, 6
+     - stable
+   * - 0.10
+     - 0.1009
+     - 0.1009
+     - 31.7
+     - 67
+     - 14, 14
+     - stable
+   * - 0.15
+     - 0.1495
+     - 0.1496
+     - 46.2
+     - 200
+     - 53, 42
+     - stable
+   * - 0.16
+     - 0.1600
+     - 0.1606
+     - 117
+     - 1,607
+     - 406, 708
+     - backlog grows
+   * - 0.17
+     - 0.1693
+     - 0.1590
+     - 662
+     - 11,279
+     - 6,876, 12,870
+     - saturated
+   * - 0.18
+     - 0.1799
+     - 0.1554
+     - 881
+     - 13,174
+     - 12,639, 25,679
+     - saturated
+   * - 0.19
+     - 0.1900
+     - 0.1525
+     - 1,477
+     - 15,500
+     - 21,768, 43,093
+     - saturated
+   * - 0.20
+     - 0.2005
+     - 0.1488
+     - 1,622
+     - 15,578
+     - 24,682, 54,146
+     - saturated
+   * - 0.25
+     - 0.2509
+     - 0.1296
+     - 2,761
+     - 19,199
+     - 66,114, 134,498
+     - saturated
+   * - 0.30
+     - 0.3005
+     - 0.1213
+     - 3,683
+     - 20,881
+     - 99,497, 200,206
+     - saturated
+   * - 0.35
+     - 0.3501
+     - 0.1187
+     - 5,207
+     - 20,708
+     - 130,424, 260,388
+     - saturated
+   * - 0.40
+     - 0.3997
+     - 0.1190
+     - 6,067
+     - 21,112
+     - 154,376, 311,550
+     - saturated
+
+.. list-table:: Saturation throughput, default configuration
+   :header-rows: 1
+
+   * - Tables
+     - Open-loop method
+     - Backlogged sources
+   * - Adaptive
+     - 0.18 flit/node/cycle (``saturation_openloop_adaptive``, fails
+       against 0.28)
+     - 0.150 (``saturation_adaptive``)
+   * - Escape-only
+     - 0.15 flit/node/cycle (``saturation_openloop_escape``, reported)
+     - 0.118 (``saturation_escape``)
+
+Both methods are run by ``make measure``. At the highest offered loads the
+accepted throughput falls back to the backlogged figures (0.150 and 0.119 at
+0.40), because backlogged sources behave like an open-loop source far past
+saturation. The sweep shows that the network does not hold its peak
+throughput past saturation. Adaptive tables accept 0.186 at 0.19 and then
+lose about a fifth of it as the load rises, and escape-only tables lose a
+fifth between 0.16 and 0.40.
+
+Express bound on seed 9
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The express measurement on seed 9 (``make measure``, ``mesh_default`` test
+``express_bound``) delivers 710,824 express packets in 200,000 cycles, and
+the link monitor agrees with the scoreboard on every one. The one packet
+that misses 3h+16 is packet 369350, a request from tile (6,4) to the access
+point north of router (3,2), 5 hops on its escape route. It took 32 cycles
+against the bound of 31. The monitor prints its path:
+
+.. list-table:: Path of the express packet that misses the bound on seed 9
+   :header-rows: 1
+
+   * - Router
+     - Input port
+     - On the input link
+     - On the output link
+     - Output port
+     - Cycles waited
+   * - (6,4)
+     - local
+     - 102032
+     - 102035
+     - south
+     - 0
+   * - (6,3)
+     - north
+     - 102035
+     - 102038
+     - south
+     - 0
+   * - (6,2)
+     - north
+     - 102038
+     - 102051
+     - west
+     - 10
+   * - (5,2)
+     - east
+     - 102051
+     - 102055
+     - west
+     - 1
+   * - (4,2)
+     - east
+     - 102055
+     - 102060
+     - west
+     - 2
+   * - (3,2)
+     - east
+     - 102060
+     - 102063
+     - north (access point)
+     - 0
+
+In the ten cycles the packet waited at (6,2), the west output carried only
+three other express requests, on the link in cycles 102044, 102047 and
+102049, and no best-effort flit:
+
+.. list-table:: Express packets ahead of packet 369350 at router (6,2)
+   :header-rows: 1
+
+   * - Packet
+     - Input port
+     - Injected
+     - At (6,2)
+     - On the west link
+   * - 369383
+     - east
+     - 102033
+     - 102036
+     - 102044
+   * - 369269
+     - north
+     - 102013
+     - 102034
+     - 102047
+   * - 369333
+     - south
+     - 102032
+     - 102038
+     - 102049
+
+The output sent one express packet every two or three cycles and was idle
+in between, which is the reuse time of the single request express VC on
+that port. The arbiter ranks express heads by their wait at the router, so
+packet 369383 went first although it was injected one cycle later. At (5,2)
+the packet waited behind 369333 again, and at (4,2) behind 369424, which
+arrived in the same cycle but was injected 20 cycles later. An order by age
+since injection would have sent packet 369350 before 369383 and 369424.
+
+Link monitor results
+~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from the open-loop test with ``+instrument`` on the
+default configuration, seed 1 and 20,000-cycle windows: adaptive tables at
+0.10, at the knee (0.18) and past it (0.25), and escape-only tables at their
+knee (0.15) and at 0.25. Loads are in flits per cycle on one link direction.
+
+.. list-table:: Escape use, allocation loss and adaptive VC hold
+   :header-rows: 1
+
+   * - Figure
+     - Adaptive 0.10
+     - Adaptive 0.18
+     - Adaptive 0.25
+     - Escape-only 0.15
+   * - Heads on escape VCs, router links
+     - 24.7%
+     - 42.2%
+     - 55.4%
+     - 100%
+   * - Adaptive packets that fell back
+     - 35.0%
+     - 56.0%
+     - 69.9%
+     - all, at the source router
+   * - Fall-backs at the first, second and third router
+     - 21%, 19%, 17%
+     - 27%, 21%, 18%
+     - 34%, 21%, 16%
+     -
+   * - Router-link cycles idle with a usable front flit
+     - 0.38%
+     - 2.60%
+     - 3.74%
+     - 0.79%
+   * - The same, with that input port sending nothing
+     - 0.10%
+     - 0.51%
+     - 1.17%
+     - 0.02%
+   * - Adaptive VC hold, mean (after the tail), cycles
+     - 8.4 (2.4)
+     - 12.3 (4.0)
+     - 33.8 (15.3)
+     -
+   * - Adaptive VC hold, median and 99th percentile, cycles
+     - 7, 17
+     - 10, 43
+     - 14, 255
+     -
+
+Most fall-backs happen at the routers on the corners and sides of the center
+region, (2,2) to (5,2) and (2,5) to (5,5), each with about 4% of them.
+
+.. list-table:: Cut loads at the knee
+   :header-rows: 1
+
+   * - Link
+     - Adaptive 0.18, total
+     - Of it on escape VCs
+     - Request escape VC held
+     - Loss
+     - Escape-only 0.15, total
+   * - Rows 3/4, x=1 north
+     - 0.547
+     - 0.261
+     - 32%
+     - 1.4%
+     - 0.432
+   * - Rows 3/4, x=1 south
+     - 0.299
+     - 0.119
+     - 19%
+     - 0.9%
+     - 0.248
+   * - Rows 3/4, x=2 north
+     - 0.516
+     - 0.204
+     - 26%
+     - 4.3%
+     - 0.332
+   * - Rows 3/4, x=2 south
+     - 0.597
+     - 0.284
+     - 83%
+     - 4.0%
+     - 0.414
+   * - Rows 3/4, x=5 north
+     - 0.692
+     - 0.389
+     - 57%
+     - 3.9%
+     - 0.559
+   * - Rows 3/4, x=5 south
+     - 0.698
+     - 0.420
+     - 67%
+     - 4.4%
+     - 0.553
+   * - Rows 3/4, x=6 north
+     - 0.572
+     - 0.282
+     - 39%
+     - 2.2%
+     - 0.541
+   * - Rows 3/4, x=6 south
+     - 0.580
+     - 0.299
+     - 37%
+     - 2.6%
+     - 0.588
+   * - Rows 3/4, x=7 north
+     - 0.424
+     - 0.177
+     - 20%
+     - 0.9%
+     - 0.498
+   * - Rows 3/4, x=7 south
+     - 0.500
+     - 0.218
+     - 27%
+     - 1.7%
+     - 0.530
+   * - Columns 3/4, y=0 east
+     - 0.144
+     - 0.043
+     - 4%
+     - 0.3%
+     - 0.433
+   * - Columns 3/4, y=0 west
+     - 0.388
+     - 0.198
+     - 24%
+     - 1.0%
+     - 0.496
+   * - Columns 3/4, y=1 east
+     - 0.515
+     - 0.298
+     - 38%
+     - 2.3%
+     - 0.515
+   * - Columns 3/4, y=1 west
+     - 0.492
+     - 0.280
+     - 34%
+     - 2.3%
+     - 0.546
+   * - Columns 3/4, y=2 east
+     - 0.729
+     - 0.427
+     - 85%
+     - 5.7%
+     - 0.560
+   * - Columns 3/4, y=2 west
+     - 0.613
+     - 0.349
+     - 50%
+     - 4.1%
+     - 0.527
+   * - Columns 3/4, y=5 east
+     - 0.566
+     - 0.300
+     - 67%
+     - 2.6%
+     - 0.456
+   * - Columns 3/4, y=5 west
+     - 0.523
+     - 0.262
+     - 33%
+     - 3.8%
+     - 0.390
+   * - Columns 3/4, y=6 east
+     - 0.412
+     - 0.124
+     - 16%
+     - 1.2%
+     - 0.226
+   * - Columns 3/4, y=6 west
+     - 0.374
+     - 0.179
+     - 20%
+     - 1.7%
+     - 0.283
+   * - Columns 3/4, y=7 east
+     - 0.401
+     - 0.119
+     - 13%
+     - 1.0%
+     - 0.205
+   * - Columns 3/4, y=7 west
+     - 0.287
+     - 0.098
+     - 10%
+     - 0.6%
+     - 0.121
+
+The busiest links at the adaptive knee lie on the ring around the center
+region rather than on the average of the cut: (4,2) east 0.801, (3,2) east
+0.729, (5,3) south 0.726, (2,3) south 0.711, (5,4) south 0.698 and (5,2)
+north 0.697, with allocation loss of 3.6% to 11.2% of their cycles ((5,2)
+north the highest). The ten links of the cut between rows 3 and 4 carry 0.30
+to 0.70 and 0.54 on average, close to the 0.51 that an even split gives at
+0.18 when the cut bound of about 0.35 fills every link. On the hot links the
+request escape VC is held 56% to 88% of the cycles while it carries 0.19 to
+0.24 flit per cycle, so an escape packet holds its VC three to five cycles
+per flit it sends. With escape-only tables the busiest link at the
+knee carries 0.588 ((6,4) south), 59% of a link, where the model's escape
+load predicts 0.15 x 3.76 = 0.56 for the busiest link.
+
+Past saturation the load does not spread. At adaptive 0.25 the escape VCs of
+several links into the congested area are held in every cycle while they
+carry almost nothing (rows 3/4 x=2 south 0.007 flit per cycle on the request
+escape VC, columns 3/4 y=5 east 0.013), and the accepted throughput falls to
+0.170. The escape-only run at 0.25 shows the same on the same links.
+
+What the monitor shows, rather than a proof of which constraint binds:
+
+- near the knee more than half of the adaptive packets end on escape, most
+  of them at the first three routers, so the escape tables carry much of the
+  load well before saturation;
+- the links that saturate first are those around the center region, and the
+  escape VCs on them are held far longer than their flits need;
+- allocation loss is 2.6% of all router-link cycles at the knee and up to
+  11% on the hot links, of which a fifth happens with the waiting input
+  port sending nothing in that cycle;
+- an adaptive VC on a router link is held 12.3 cycles per five-flit packet at
+  the knee, a third of it waiting for credits after the tail.
