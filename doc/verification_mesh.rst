@@ -239,6 +239,12 @@ measurements, run in the default-configuration build.
        every endpoint. Every express packet must arrive within 3h+16 cycles
        of its escape route. The link monitor follows every express packet
        and prints the path of the one with the least margin.
+   * - ``small_express_priority``
+     - small
+     - The small express test with ``+express_priority``, which also fails
+       when the link monitor finds a best-effort flit taking an output that
+       a waiting express flit could have used. It fails on the current
+       router and is listed as a known issue.
    * - ``small_openloop``
      - small
      - The open-loop measurement described below at two loads with short
@@ -335,6 +341,10 @@ loaded.
    * - ``+instrument``
      - off
      - report the link monitor's figures after each open-loop load
+   * - ``+express_priority``
+     - off
+     - fail the express test when a best-effort flit took an output that a
+       waiting express flit could have used
    * - ``+trace``
      - off
      - print every flit and credit at the endpoints
@@ -717,8 +727,15 @@ contents and every output VC's holder and credits, and checks on every flit:
   flits;
 - flits leave every input VC in the order they arrived.
 
-A fault fails the test. The monitor runs in the express test and, with
-``+instrument``, in the open-loop test, where it reports after each load:
+A fault fails the test. In the express test the monitor also counts the
+cycles in which a best-effort flit took an output that a waiting express
+flit could have used, by the rules given below for allocation loss, and it
+prints the first ten with the path of the express packet. Because those
+rules are an estimate made from the links, the count fails the test only
+with ``+express_priority``.
+
+The monitor runs in the express test and, with ``+instrument``, in the
+open-loop test, where it reports after each load:
 
 .. list-table:: Link monitor figures
    :header-rows: 1

@@ -333,7 +333,8 @@ module cld_mesh_harness
   function automatic void record_latency(int latency);
     latency_count++;
     latency_sum += real'(latency);
-    latency_bins[latency < LatencyBins ? latency : LatencyBins-1]++;
+    if (latency >= LatencyBins) latency = LatencyBins - 1;
+    latency_bins[latency]++;
   endfunction
 
   // Latency below which a share of the window's packets arrived
@@ -924,7 +925,7 @@ module cld_mesh_harness
     // Forget the delivered and dropped packets
     packets.delete();
     delivered_count = 0;
-    last_progress = cycle;
+    last_progress   = cycle;
   endtask
 
   // Offer one load with Bernoulli creation and measure the window
@@ -933,6 +934,7 @@ module cld_mesh_harness
     real mean_backlog[2];
     real latency_mean;
     int half_end;
+    int half;
     bit keeps_up;
     bit grows;
     string verdict;
@@ -956,7 +958,8 @@ module cld_mesh_harness
     while (cycle < window_end && errors < 20) begin
       @(posedge clk);
       if (cycle >= window_start && cycle < window_end) begin
-        backlog_sum[cycle - window_start < half_end ? 0 : 1] += real'(source_backlog);
+        half = cycle - window_start < half_end ? 0 : 1;
+        backlog_sum[half] += real'(source_backlog);
       end
     end
 
@@ -994,6 +997,7 @@ module cld_mesh_harness
     real accepted;
     bit stable;
     bit custom = load_list != "";
+    string goal = "reported only";
     $display("%s: %s tables, %0d-flit packets, warm-up %0d cycles, window %0d cycles", test_name,
              tables, max_length, warmup_cycles, run_cycles);
 
@@ -1015,9 +1019,9 @@ module cld_mesh_harness
       $display("%s: note that the load %.3f was unstable below the highest stable load", test_name,
                lowest_unstable);
     end
+    if (target > 0.0) goal = $sformatf("target %.3f", target);
     $display("%s: saturation %.3f flit/node/cycle with %s tables by the open-loop method, %s",
-             test_name, saturation, tables, target > 0.0 ? $sformatf("target %.3f", target) :
-             "reported only");
+             test_name, saturation, tables, goal);
     if (saturation < target) begin
       fail($sformatf("saturation %.3f below %.3f", saturation, target));
     end
@@ -1041,12 +1045,14 @@ module cld_mesh_harness
     // Trace the worst packet and expect the monitor to agree on its margin
     u_monitor.print_worst();
     if (u_monitor.express_worst_margin != express_worst_margin) begin
-      fail($sformatf("link monitor finds a worst margin of %0d cycles",
-                     u_monitor.express_worst_margin));
+      fail($sformatf(
+           "link monitor finds a worst margin of %0d cycles", u_monitor.express_worst_margin));
     end
     if (express_priority && u_monitor.express_passed > 0) begin
-      fail($sformatf("best-effort flits took an output from a waiting express flit in %0d cycles",
-                     u_monitor.express_passed));
+      fail($sformatf(
+           "best-effort flits took an output from a waiting express flit in %0d cycles",
+           u_monitor.express_passed
+           ));
     end
     if (express_delivered == 0) fail("no express packet was delivered");
     wait_delivered(100000);
@@ -1070,7 +1076,8 @@ module cld_mesh_harness
       waited++;
     end
     engine_on = 1'b0;
-    if (u_monitor.mismatches > 0) fail($sformatf("link monitor found %0d faults", u_monitor.mismatches));
+    if (u_monitor.mismatches > 0)
+      fail($sformatf("link monitor found %0d faults", u_monitor.mismatches));
     if (waited >= 500) begin
       fail("mesh did not report idle after traffic");
       for (int n = 0; n < Nodes; n++) begin

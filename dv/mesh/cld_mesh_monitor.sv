@@ -98,6 +98,8 @@ module cld_mesh_monitor
   int port_limit = NumPorts;
   int vc_limit = NumVcs;
   int history_limit = HistoryDepth;
+
+  // Ports of each node, and the inputs that sent a flit in this cycle
   bit [NumPorts-1:0] present[Nodes];
   bit [NumPorts-1:0] facing_region[Nodes];
   bit [NumPorts-1:0] port_sent[Nodes];
@@ -110,10 +112,10 @@ module cld_mesh_monitor
   function automatic string port_name(int port);
     case (port)
       PortNorth: return "N";
-      PortEast: return "E";
+      PortEast:  return "E";
       PortSouth: return "S";
-      PortWest: return "W";
-      default: return "L";
+      PortWest:  return "W";
+      default:   return "L";
     endcase
   endfunction
 
@@ -131,7 +133,7 @@ module cld_mesh_monitor
   endfunction
 
   function automatic void set_route(int node, int dest, int mask, int escape);
-    route_mask[node][dest] = NumDirs'(mask);
+    route_mask[node][dest]   = NumDirs'(mask);
     route_escape[node][dest] = escape;
   endfunction
 
@@ -183,7 +185,7 @@ module cld_mesh_monitor
   function automatic void start_window(longint first, longint last);
     clear_counters();
     window_start = first;
-    window_end = last;
+    window_end   = last;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -246,12 +248,15 @@ module cld_mesh_monitor
         if (credit_view[node][p][vc] > 0) any_qualifies = 1'b1;
       end
     end
-    if (considered[port] && adaptive_grantable(node, port, vc, at) && credit_view[node][port][vc] > 0)
-      return 1'b1;
-    waited = at - (front.arrive + 1 > front_since[node][in_port][vc] ?
-                   front.arrive + 1 : front_since[node][in_port][vc]);
-    return port == escape && !any_qualifies && (!any_grantable || waited >= patience_i) &&
-        vc_ready(node, port, base + KindEscape, at);
+    if (considered[port] && adaptive_grantable(node, port, vc, at)) begin
+      if (credit_view[node][port][vc] > 0) return 1'b1;
+    end
+    waited = at - front.arrive - 1;
+    if (front_since[node][in_port][vc] > front.arrive + 1)
+      waited = at - front_since[node][in_port][vc];
+    if (port != escape || any_qualifies) return 1'b0;
+    if (any_grantable && waited < patience_i) return 1'b0;
+    return vc_ready(node, port, base + KindEscape, at);
   endfunction
 
   // Count the outputs that stayed idle in allocation cycle at while a front
@@ -327,27 +332,47 @@ module cld_mesh_monitor
     end
     track = tracks[id];
     if (track.node != node) begin
-      complain($sformatf("packet %0d leaves router %s but entered %s", id, node_name(node),
-                         node_name(track.node)));
+      complain(
+          $sformatf(
+          "packet %0d leaves router %s but entered %s", id, node_name(node), node_name(track.node)
+          ));
       return;
     end
 
     // Check the VC kind and port against the tables
     if (int'(flit.vc) / 3 != track.cls) complain($sformatf("packet %0d changed class", id));
     if (track.kind != KindAdaptive && kind != track.kind) begin
-      complain($sformatf("packet %0d left VC kind %0d for %0d at router %s", id, track.kind, kind,
-                         node_name(node)));
+      complain(
+          $sformatf(
+          "packet %0d left VC kind %0d for %0d at router %s", id, track.kind, kind, node_name(node)
+          ));
     end
     if (node == track.dst_node) begin
       if (port != track.dst_port) complain($sformatf("packet %0d missed its destination port", id));
     end else if (kind == KindAdaptive) begin
       if (port >= NumDirs || !route_mask[node][track.dst_node][port]) begin
-        complain($sformatf("adaptive packet %0d left router %s on port %s outside its mask", id,
-                           node_name(node), port_name(port)));
+        complain($sformatf(
+                 "adaptive packet %0d left router %s on port %s outside its mask",
+                 id,
+                 node_name(
+                     node
+                 ),
+                 port_name(
+                     port
+                 )
+                 ));
       end
     end else if (port != route_escape[node][track.dst_node]) begin
-      complain($sformatf("packet %0d left router %s on port %s off its escape route", id,
-                         node_name(node), port_name(port)));
+      complain($sformatf(
+               "packet %0d left router %s on port %s off its escape route",
+               id,
+               node_name(
+                   node
+               ),
+               port_name(
+                   port
+               )
+               ));
     end
 
     // Count hops and the router where adaptive packets fall back
@@ -357,7 +382,7 @@ module cld_mesh_monitor
     if (track.start_kind == KindAdaptive && kind == KindEscape && track.fallback_router == 0) begin
       track.fallback_router = track.routers;
       if (in_window(cycle_i)) begin
-        fallback_at[track.routers < MaxRouters ? track.routers : MaxRouters-1]++;
+        fallback_at[track.routers<MaxRouters?track.routers : MaxRouters-1]++;
         fallback_node[node]++;
       end
     end
@@ -382,9 +407,17 @@ module cld_mesh_monitor
         end
         if (entry.tail) what = {what, " tail"};
         hop.contenders = {
-          hop.contenders, $sformatf(
-              " [%0d] packet %0d from %s VC %0d %s", entry.sent, entry.id, port_name(entry.from_port),
-              entry.vc, what)
+          hop.contenders,
+          $sformatf(
+              " [%0d] packet %0d from %s VC %0d %s",
+              entry.sent,
+              entry.id,
+              port_name(
+                  entry.from_port
+              ),
+              entry.vc,
+              what
+          )
         };
       end
       track.path.push_back(hop);
@@ -420,8 +453,8 @@ module cld_mesh_monitor
     string used = "";
     if (wait_cycles > 0) used = ", output used by:";
     $display("express trace:   router %s in %s arrives %0d leaves %0d on %s VC %0d, waited %0d%s",
-             node_name(hop.node), port_name(hop.in_port), hop.arrive, hop.depart,
-             port_name(hop.out_port), hop.vc, wait_cycles, used);
+             node_name(hop.node), port_name(hop.in_port), hop.arrive, hop.depart, port_name(
+             hop.out_port), hop.vc, wait_cycles, used);
     if (wait_cycles > 0) $display("express trace:    %s", hop.contenders);
   endfunction
 
@@ -429,8 +462,9 @@ module cld_mesh_monitor
     if (express_count == 0) return;
     $display("monitor: %0d express packets, worst margin to 3h+16 is %0d cycles", express_count,
              express_worst_margin);
-    $display("monitor: %0d cycles in which a best-effort flit took an output that a waiting express flit could use",
-             express_passed);
+    $display(
+        "monitor: %0d cycles in which a best-effort flit took an output that a waiting express flit could use",
+        express_passed);
     print_trace(express_worst);
   endfunction
 
@@ -450,23 +484,34 @@ module cld_mesh_monitor
       header = flit.payload[HeaderWidth-1:0];
       id = int'(header.addr);
       if (holder[node][port][vc] >= 0) begin
-        complain($sformatf("head of packet %0d on router %s port %s VC %0d held by packet %0d", id,
-                           node_name(node), port_name(port), vc, holder[node][port][vc]));
+        complain($sformatf(
+                 "head of packet %0d on router %s port %s VC %0d held by packet %0d",
+                 id,
+                 node_name(
+                     node
+                 ),
+                 port_name(
+                     port
+                 ),
+                 vc,
+                 holder[node][port][vc]
+                 ));
       end
       if (!tracks.exists(id)) begin
         complain($sformatf("unknown packet %0d leaves router %s", id, node_name(node)));
         return;
       end
-      track = tracks[id];
+      track   = tracks[id];
       in_port = track.in_port;
-      in_vc = track.in_vc;
+      in_vc   = track.in_vc;
     end else begin
       id = holder[node][port][vc];
       in_port = source_port[node][port][vc];
       in_vc = source_vc[node][port][vc];
       if (id < 0) begin
-        complain($sformatf("body flit on free VC %0d of router %s port %s", vc, node_name(node),
-                           port_name(port)));
+        complain(
+            $sformatf(
+            "body flit on free VC %0d of router %s port %s", vc, node_name(node), port_name(port)));
         return;
       end
     end
@@ -482,8 +527,9 @@ module cld_mesh_monitor
                ));
     end
     if (credit_count[node][port][vc] == 0) begin
-      complain($sformatf("router %s port %s VC %0d sent without a credit", node_name(node),
-                         port_name(port), vc));
+      complain(
+          $sformatf(
+          "router %s port %s VC %0d sent without a credit", node_name(node), port_name(port), vc));
     end
     if (flit.head) head_leaves(node, port, flit, id);
 
@@ -513,7 +559,7 @@ module cld_mesh_monitor
     end
     if (flit.tail) begin
       assigned_port[node][in_port][in_vc] = -1;
-      assigned_vc[node][in_port][in_vc] = -1;
+      assigned_vc[node][in_port][in_vc]   = -1;
     end
 
     // Let the packet leave the mesh with its tail
@@ -588,10 +634,20 @@ module cld_mesh_monitor
       id = input_packet[node][port][vc];
     end
     if (input_queue[node][port][vc].size() == 0) front_since[node][port][vc] = cycle_i;
-    input_queue[node][port][vc].push_back('{id: id, head: flit.head, tail: flit.tail, arrive: cycle_i});
+    input_queue[node][port][vc].push_back('{id: id, head: flit.head, tail: flit.tail,
+                                          arrive: cycle_i});
     if (input_queue[node][port][vc].size() > VcDepth) begin
-      complain($sformatf("router %s port %s VC %0d holds more than %0d flits", node_name(node),
-                         port_name(port), vc, VcDepth));
+      complain($sformatf(
+               "router %s port %s VC %0d holds more than %0d flits",
+               node_name(
+                   node
+               ),
+               port_name(
+                   port
+               ),
+               vc,
+               VcDepth
+               ));
     end
   endfunction
 
@@ -602,8 +658,16 @@ module cld_mesh_monitor
     longint hold;
     if (!credit.valid) return;
     if (credit_count[node][port][vc] >= VcDepth) begin
-      complain($sformatf("router %s port %s VC %0d got a credit beyond the depth", node_name(node),
-                         port_name(port), vc));
+      complain($sformatf(
+               "router %s port %s VC %0d got a credit beyond the depth",
+               node_name(
+                   node
+               ),
+               port_name(
+                   port
+               ),
+               vc
+               ));
       return;
     end
     credit_count[node][port][vc]++;
@@ -615,7 +679,7 @@ module cld_mesh_monitor
         hold_count++;
         hold_sum += hold;
         hold_after_tail_sum += cycle_i - tail_cycle[node][port][vc];
-        hold_bins[hold < HoldBins ? hold : HoldBins-1]++;
+        hold_bins[hold<HoldBins?hold : HoldBins-1]++;
       end
     end
   endfunction
@@ -629,7 +693,8 @@ module cld_mesh_monitor
         for (int p = 0; p < port_limit; p++) begin
           cld_credit_t credit;
           credit = credit_delay[CreditDelay-1][n][p];
-          if (credit.valid && credit_view[n][p][credit.vc] < VcDepth) credit_view[n][p][credit.vc]++;
+          if (credit.valid && credit_view[n][p][credit.vc] < VcDepth)
+            credit_view[n][p][credit.vc]++;
         end
       end
       for (int i = CreditDelay - 1; i > 0; i--) credit_delay[i] = credit_delay[i-1];
@@ -668,7 +733,7 @@ module cld_mesh_monitor
   // Report
 
   function automatic string link_line(string name, int node, int port, longint cycles);
-    string line = $sformatf("monitor:   %-22s", name);
+    string  line = $sformatf("monitor:   %-22s", name);
     longint total = 0;
     for (int vc = 0; vc < vc_limit; vc++) total += link_flits[node][port][vc];
     line = {line, $sformatf(" %.3f |", real'(total) / real'(cycles))};
@@ -712,11 +777,15 @@ module cld_mesh_monitor
 
     // Fall-back by the router count along the path, the source router being 1
     foreach (fallback_at[i]) fallbacks += fallback_at[i];
-    line = $sformatf("monitor: %0d of %0d adaptive packets ejected fell back to escape (%.1f%%), at router",
-                     fallen_ejected, adaptive_ejected,
-                     adaptive_ejected > 0 ? 100.0 * fallen_ejected / adaptive_ejected : 0.0);
+    line = $sformatf(
+        "monitor: %0d of %0d adaptive packets ejected fell back to escape (%.1f%%), at router",
+        fallen_ejected,
+        adaptive_ejected,
+        adaptive_ejected > 0 ? 100.0 * fallen_ejected / adaptive_ejected : 0.0
+    );
     for (int i = 1; i < MaxRouters; i++) begin
-      if (fallback_at[i] > 0) line = {line, $sformatf(" %0d:%.1f%%", i, 100.0 * fallback_at[i] / fallbacks)};
+      if (fallback_at[i] > 0)
+        line = {line, $sformatf(" %0d:%.1f%%", i, 100.0 * fallback_at[i] / fallbacks)};
     end
     $display("%s", line);
     for (int n = 0; n < node_limit; n++) begin
@@ -725,8 +794,12 @@ module cld_mesh_monitor
     top_nodes.rsort(n) with (fallback_node[n]);
     line = "monitor: routers with most fall-backs:";
     for (int i = 0; i < top_nodes.size() && i < 8; i++) begin
-      line = {line, $sformatf(" %s %.1f%%", node_name(top_nodes[i]),
-                              100.0 * fallback_node[top_nodes[i]] / fallbacks)};
+      line = {
+        line,
+        $sformatf(
+            " %s %.1f%%", node_name(top_nodes[i]), 100.0 * fallback_node[top_nodes[i]] / fallbacks
+        )
+      };
     end
     $display("%s", line);
 
@@ -767,8 +840,8 @@ module cld_mesh_monitor
       end
       $display(
           "monitor: adaptive VC holds on router links %0d: mean %.1f cycles from head to last credit, %.1f of them after the tail, median %0d, p99 %0d",
-          hold_count, real'(hold_sum) / hold_count, real'(hold_after_tail_sum) / hold_count, median,
-          p99);
+          hold_count, real'(hold_sum) / hold_count, real'(hold_after_tail_sum) / hold_count,
+          median, p99);
     end
 
     // Cut loads in flits per cycle per VC, share of cycles each VC was held
@@ -807,8 +880,8 @@ module cld_mesh_monitor
     $display("monitor: busiest router links:");
     for (int i = 0; i < order.size() && i < 6; i++) begin
       $display("%s", link_line($sformatf("%s %s", node_name(order[i] / NumPorts), port_name(
-                               order[i] % NumPorts)), order[i] / NumPorts, order[i] % NumPorts,
-                               cycles));
+                                         order[i] % NumPorts)), order[i] / NumPorts,
+                               order[i] % NumPorts, cycles));
     end
   endfunction
 
