@@ -1332,3 +1332,27 @@ What the monitor shows, rather than a proof of which constraint binds:
   port sending nothing in that cycle;
 - an adaptive VC on a router link is held 12.3 cycles per five-flit packet at
   the knee, a third of it waiting for credits after the tail.
+
+Express priority
+~~~~~~~~~~~~~~~~
+
+The monitor finds best-effort flits taking an output that a waiting express
+flit could have used: 11 cycles in the 20,000 of ``small_express_priority``
+(``make test``, listed as a known issue) and 638 cycles in the 200,000 of
+``express_bound`` on seed 9. The first case of the small test is this one:
+
+- Stimulus: ``+cfg=small +test=express +seed=9 +cycles=20000 +express=13``.
+  Express response packet 268 is on the north input link of router (3,1) in
+  cycle 1281, bound south. The response express VC of the south output has
+  been free since its last tail in cycle 1263 and has all four credits.
+- Expected: the head is granted in cycle 1282 and is on the south link in
+  cycle 1284, because express flits win every switch cycle.
+- Seen: the south link carries the tail of best-effort packet 174 from the
+  local port on the request adaptive VC in cycle 1284, and the express head
+  follows in cycle 1285.
+
+In the small test the best-effort flit is a body flit from the local port in
+most cases. On the default configuration the monitor also finds body and head
+flits from router ports. The packet that misses the bound on seed 9 was not
+delayed this way, because only express flits used its outputs while it
+waited.
