@@ -1351,8 +1351,7 @@ flit could have used: 11 cycles in the 20,000 of ``small_express_priority``
   local port on the request adaptive VC in cycle 1284, and the express head
   follows in cycle 1285.
 
-In the small test the best-effort flit is a body flit from the local port in
-most cases. On the default configuration the monitor also finds body and head
-flits from router ports. The packet that misses the bound on seed 9 was not
+Of the ten cases the small test prints, the best-effort flit is a body flit
+in nine and comes from the local port in six. The packet that misses the bound on seed 9 was not
 delayed this way, because only express flits used its outputs while it
 waited.
