@@ -690,10 +690,13 @@ reports for the window:
 A load is stable when the accepted load is at least 98% of the load as
 created and the mean backlog of the second half is not above that of the
 first half by more than one packet per tile (280 flits at 8x8). The margin
-keeps the random swing of a stable queue from counting as growth. Above
-saturation a queue grows by thousands of flits in the window, so the margin
-does not move the figure. The saturation throughput is the highest stable
-load. If a lower load was unstable, the test says so.
+keeps the random swing of a stable queue from counting as growth, while a
+queue that falls 2% short of the offered load at 0.28 grows by about 3,000
+flits between the halves. The saturation throughput is the highest stable
+load. If a lower load was unstable, the test says so. The margin decides one
+verdict in the sweeps below. At 0.18 with adaptive tables the backlog rose
+from 89 to 105 flits, so without the margin the adaptive figure would be
+0.17.
 
 Without ``+loads`` the test sweeps 0.05 to 0.40 in steps of 0.05, then adds
 the four loads 0.01 apart between the highest stable step and the next
@@ -766,8 +769,10 @@ open-loop test, where it reports after each load:
 The allocation loss is an estimate made from the links alone. A flit on an
 input link in cycle t can be allocated from cycle t+1, a flit on an output
 link in cycle t was allocated in cycle t-2, and a credit on a link in cycle t
-can be used from cycle t+1. A body flit can use the output that its packet
-holds when that VC has a credit. An escape or express head can use its own
+can be used from cycle t+1. An output VC counts as free from the cycle its
+last tail is on the link, as traces of express heads waiting behind an
+express tail show. A body flit can use the output that its packet holds when
+that VC has a credit. An escape or express head can use its own
 kind of VC on its escape port when that VC is free and has a credit. An
 adaptive head can use the adaptive VC of a port in its mask when that VC is
 free, has all four credits back on a router link and has a credit. It can
