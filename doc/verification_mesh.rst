@@ -1022,7 +1022,8 @@ Express bound on seed 9
 
 The express measurement on seed 9 (``make measure``, ``mesh_default`` test
 ``express_bound``) delivers 710,824 express packets in 200,000 cycles, and
-the link monitor agrees with the scoreboard on every one. The one packet
+the link monitor counts the same packets and the same worst margin as the
+scoreboard. The one packet
 that misses 3h+16 is packet 369350, a request from tile (6,4) to the access
 point north of router (3,2), 5 hops on its escape route. It took 32 cycles
 against the bound of 31. The monitor prints its path:
