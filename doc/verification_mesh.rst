@@ -1344,8 +1344,9 @@ Express priority
 
 The monitor finds best-effort flits taking an output that a waiting express
 flit could have used: 11 cycles in the 20,000 of ``small_express_priority``
-(``make test``, listed as a known issue) and 638 cycles in the 200,000 of
-``express_bound`` on seed 9. The first case of the small test is this one:
+(``make test``, listed as a known issue), 638 cycles in the 200,000 of
+``express_bound`` on seed 9 and 648 in those of ``express_bound_seed2`` on
+seed 10. The first case of the small test is this one:
 
 - Stimulus: ``+cfg=small +test=express +seed=9 +cycles=20000 +express=13``.
   Express response packet 268 is on the north input link of router (3,1) in
