@@ -1017,99 +1017,6 @@ throughput past saturation. Adaptive tables accept 0.186 at 0.19 and then
 lose about a fifth of it as the load rises, and escape-only tables lose a
 fifth between 0.16 and 0.40.
 
-Express bound on seed 9
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The express measurement on seed 9 (``make measure``, ``mesh_default`` test
-``express_bound``) delivers 710,824 express packets in 200,000 cycles, and
-the link monitor counts the same packets and the same worst margin as the
-scoreboard. The one packet
-that misses 3h+16 is packet 369350, a request from tile (6,4) to the access
-point north of router (3,2), 5 hops on its escape route. It took 32 cycles
-against the bound of 31. The monitor prints its path:
-
-.. list-table:: Path of the express packet that misses the bound on seed 9
-   :header-rows: 1
-
-   * - Router
-     - Input port
-     - On the input link
-     - On the output link
-     - Output port
-     - Cycles waited
-   * - (6,4)
-     - local
-     - 102032
-     - 102035
-     - south
-     - 0
-   * - (6,3)
-     - north
-     - 102035
-     - 102038
-     - south
-     - 0
-   * - (6,2)
-     - north
-     - 102038
-     - 102051
-     - west
-     - 10
-   * - (5,2)
-     - east
-     - 102051
-     - 102055
-     - west
-     - 1
-   * - (4,2)
-     - east
-     - 102055
-     - 102060
-     - west
-     - 2
-   * - (3,2)
-     - east
-     - 102060
-     - 102063
-     - north (access point)
-     - 0
-
-In the ten cycles the packet waited at (6,2), the west output carried only
-three other express requests, on the link in cycles 102044, 102047 and
-102049, and no best-effort flit:
-
-.. list-table:: Express packets ahead of packet 369350 at router (6,2)
-   :header-rows: 1
-
-   * - Packet
-     - Input port
-     - Injected
-     - At (6,2)
-     - On the west link
-   * - 369383
-     - east
-     - 102033
-     - 102036
-     - 102044
-   * - 369269
-     - north
-     - 102013
-     - 102034
-     - 102047
-   * - 369333
-     - south
-     - 102032
-     - 102038
-     - 102049
-
-The output sent one express packet every two or three cycles and was idle
-in between, which is the reuse time of the single request express VC on
-that port. The arbiter ranks express heads by their wait at the router, so
-packet 369383 went first although it was injected one cycle later. At (5,2)
-the packet waited behind 369333 again, and at (4,2) behind 369424, which
-arrived in the same cycle but was injected 20 cycles later. An order by age
-since injection would have sent packet 369350 before 369383 and 369424.
-
 Link monitor results
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1339,6 +1246,99 @@ What the monitor shows, rather than a proof of which constraint binds:
 - an adaptive VC on a router link is held 12.3 cycles per five-flit packet at
   the knee, a third of it waiting for credits after the tail.
 
+Express bound on seed 9
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The express measurement on seed 9 (``make measure``, ``mesh_default`` test
+``express_bound``) delivers 710,824 express packets in 200,000 cycles, and
+the link monitor counts the same packets and the same worst margin as the
+scoreboard. The one packet
+that misses 3h+16 is packet 369350, a request from tile (6,4) to the access
+point north of router (3,2), 5 hops on its escape route. It took 32 cycles
+against the bound of 31. The monitor prints its path:
+
+.. list-table:: Path of the express packet that misses the bound on seed 9
+   :header-rows: 1
+
+   * - Router
+     - Input port
+     - On the input link
+     - On the output link
+     - Output port
+     - Cycles waited
+   * - (6,4)
+     - local
+     - 102032
+     - 102035
+     - south
+     - 0
+   * - (6,3)
+     - north
+     - 102035
+     - 102038
+     - south
+     - 0
+   * - (6,2)
+     - north
+     - 102038
+     - 102051
+     - west
+     - 10
+   * - (5,2)
+     - east
+     - 102051
+     - 102055
+     - west
+     - 1
+   * - (4,2)
+     - east
+     - 102055
+     - 102060
+     - west
+     - 2
+   * - (3,2)
+     - east
+     - 102060
+     - 102063
+     - north (access point)
+     - 0
+
+In the ten cycles the packet waited at (6,2), the west output carried only
+three other express requests, on the link in cycles 102044, 102047 and
+102049, and no best-effort flit:
+
+.. list-table:: Express packets ahead of packet 369350 at router (6,2)
+   :header-rows: 1
+
+   * - Packet
+     - Input port
+     - Injected
+     - At (6,2)
+     - On the west link
+   * - 369383
+     - east
+     - 102033
+     - 102036
+     - 102044
+   * - 369269
+     - north
+     - 102013
+     - 102034
+     - 102047
+   * - 369333
+     - south
+     - 102032
+     - 102038
+     - 102049
+
+The output sent one express packet every two or three cycles and was idle
+in between, which is the reuse time of the single request express VC on
+that port. The arbiter ranks express heads by their wait at the router, so
+packet 369383 went first although it was injected one cycle later. At (5,2)
+the packet waited behind 369333 again, and at (4,2) behind 369424, which
+arrived in the same cycle but was injected 20 cycles later. An order by age
+since injection would have sent packet 369350 before 369383 and 369424.
+
 Express priority
 ~~~~~~~~~~~~~~~~
 
@@ -1359,6 +1359,6 @@ seed 10. The first case of the small test is this one:
   follows in cycle 1285.
 
 Of the ten cases the small test prints, the best-effort flit is a body flit
-in nine and comes from the local port in six. The packet that misses the bound on seed 9 was not
-delayed this way, because only express flits used its outputs while it
-waited.
+in nine and comes from the local port in six. The packet that misses the
+bound on seed 9 was not delayed this way, because only express flits used
+its outputs while it waited.
