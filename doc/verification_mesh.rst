@@ -1009,6 +1009,12 @@ the window and shows no more than the trend.
      - 0.15 flit/node/cycle (``saturation_openloop_escape``, reported)
      - 0.118 (``saturation_escape``)
 
+The same sweeps with ``+seed=2`` give 0.18 with adaptive tables and 0.16
+with escape-only tables. The escape-only load of 0.16 passes there only by
+the margin, with a backlog that rose from 1,512 to 1,788 flits and a
+99th-percentile latency of 5,041 cycles, so the escape-only figure lies at
+0.15 to 0.16.
+
 Both methods are run by ``make measure``. At the highest offered loads the
 accepted throughput falls back to the backlogged figures (0.150 and 0.119 at
 0.40), because backlogged sources behave like an open-loop source far past
