@@ -4,7 +4,6 @@ module cld_mesh_formal
   import cld_pkg::*;
   import cld_mesh_formal_tables_pkg::*;
 #(
-    parameter bit ADAPTIVE = 1'b0,
     parameter bit SINKS_READY = 1'b0,
     parameter logic [cld_pkg::NumVcs-1:0] VCS = '1,
     parameter int unsigned MAX_FLITS = 5,
@@ -26,7 +25,11 @@ module cld_mesh_formal
     input logic    [Endpoints-1:0][EndpointIndexWidth-1:0] send_dst_i,
     input logic    [Endpoints-1:0]                         mark_i,
 
+    // Table choice, sampled in reset
+    input logic adaptive_i,
+
     // Free choices of the sinks
+    input logic                    ready_i,
     input logic    [Endpoints-1:0] return_i,
     input cld_vc_t [Endpoints-1:0] return_vc_i
 );
@@ -62,8 +65,6 @@ module cld_mesh_formal
   localparam int unsigned Nodes = num_nodes(MeshCfg);
   localparam int unsigned NumAps = num_aps_total(MeshCfg);
   localparam int unsigned Tiles = num_tiles(MeshCfg);
-  localparam logic [TableNodes-1:0][TableNodes-1:0][TableEntryWidth-1:0] Table =
-      ADAPTIVE ? AdaptiveTable : EscapeTable;
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
   localparam int unsigned SeqWidth = 3;
   localparam int unsigned CountWidth = 8;
@@ -166,6 +167,10 @@ module cld_mesh_formal
   logic                                                         injecting;
   logic            [Endpoints-1:0]                              head_allowed;
   logic                                                         loaded;
+  logic                                                         adaptive;
+  logic                                                         adaptive_q;
+  logic                                                         sinks_ready;
+  logic                                                         ready_since_stop_q;
 
   // Checks
   logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0]    overflow;
@@ -244,11 +249,24 @@ module cld_mesh_formal
     for (int e = 0; e < Endpoints; e++) begin
       tag_t                          tag;
       cld_vc_t                       vc;
+      logic                          send;
       logic                          head;
       logic                          last;
       logic [EndpointIndexWidth-1:0] dst;
 
       vc   = send_vc_i[e];
+      send = send_i[e];
+
+      // Finish open packets once injection has stopped
+      if (!injecting) begin
+        for (int v = NumVcs - 1; v >= 0; v--) begin
+          if (src_open_q[e][v]) begin
+            vc   = cld_vc_t'(v);
+            send = 1'b1;
+          end
+        end
+      end
+
       head = !src_open_q[e][vc];
       dst  = head ? send_dst_i[e] : src_dst_q[e][vc];
       last = src_seq_q[e][vc] == SeqWidth'(MAX_FLITS - 1);
@@ -258,7 +276,7 @@ module cld_mesh_formal
       tag.seq = head ? '0 : src_seq_q[e][vc];
       tag.dst = endpoint_of(int'(dst));
 
-      src_flit[e].valid = send_i[e] && vc < cld_vc_t'(NumVcs) && VCS[vc] &&
+      src_flit[e].valid = send && vc < cld_vc_t'(NumVcs) && VCS[vc] &&
           src_credit_q[e][vc] != '0 && (!head || (head_allowed[e] && dst < EndpointIndexWidth'(Endpoints) &&
           dst != EndpointIndexWidth'(e)));
       src_flit[e].vc = vc;
@@ -271,13 +289,15 @@ module cld_mesh_formal
   end
 
   // Return sink credits, at once for ready sinks or by free choice
+  assign sinks_ready = SINKS_READY || ready_i;
+
   always_comb begin
     for (int e = 0; e < Endpoints; e++) begin
       int n;
       int p;
       n = endpoint_node(e);
       p = endpoint_port(e);
-      if (SINKS_READY) begin
+      if (sinks_ready) begin
         sink_credit[e].valid = 1'b0;
         sink_credit[e].vc    = '0;
         for (int w = 0; w < NumVcs; w++) begin
@@ -294,9 +314,43 @@ module cld_mesh_formal
     end
   end
 
+  // Sample the table choice during reset and hold it after
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      adaptive_q <= adaptive_i;
+    end
+  end
+
+  assign adaptive = adaptive_q;
+
+  function automatic cld_table_entry_t table_entry(logic adaptive_tables, int node, int dest);
+    return cld_table_entry_t'(adaptive_tables ? AdaptiveTable[node][dest] : EscapeTable[node][dest]);
+  endfunction
+
   // Load the tables through the configuration bus
-  // The proof starts with the tables already in place, set by its script from the same
-  // package, because loading them would cost more cycles than the proof depth.
+  // The proof starts with the tables in place, driven by its script from the images below,
+  // because loading them would take more cycles than the proof depth.
+  // Build the table images that the proof script drives into the routers
+  for (genvar n = 0; n < Nodes; n++) begin : gen_preset
+    if (node_live(MeshCfg, n)) begin : gen_live
+      (* keep *) cld_table_entry_t [MaxNodes-1:0] table_image;
+      (* keep *) cld_table_entry_t [NumDirs-1:0][MaxNodes-1:0] copy_image;
+
+      always_comb begin
+        table_image = '0;
+        copy_image  = '0;
+        for (int d = 0; d < Nodes; d++) begin
+          table_image[d] = table_entry(adaptive, n, d);
+          for (int dir = 0; dir < NumDirs; dir++) begin
+            if (neighbour(MeshCfg, n, dir) >= 0 && node_live(MeshCfg, neighbour(MeshCfg, n, dir))) begin
+              copy_image[dir][d] = table_entry(adaptive, neighbour(MeshCfg, n, dir), d);
+            end
+          end
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   assign loaded = 1'b1;
   always_comb begin
@@ -329,7 +383,7 @@ module cld_mesh_formal
       cfg_req.write  = 1'b1;
       cfg_req.node   = cld_node_t'(node);
       cfg_req.offset = CfgOffsetWidth'(dest * 4);
-      cfg_req.wdata  = RegWidth'(Table[node][dest]);
+      cfg_req.wdata  = RegWidth'(table_entry(adaptive, node, dest));
     end
   end
 `endif
@@ -470,7 +524,11 @@ module cld_mesh_formal
       inflight_q <= '0;
       heads_q    <= '0;
       cycle_q    <= '0;
+      ready_since_stop_q <= 1'b1;
     end else begin
+      if (!injecting && !sinks_ready) begin
+        ready_since_stop_q <= 1'b0;
+      end
       inflight_q <= inflight_next[CountWidth-1:0];
       heads_q    <= heads_next;
       if (loaded && cycle_q != '1) begin
@@ -506,7 +564,7 @@ module cld_mesh_formal
 
         flit = out_flit[n][p];
         tag = tag_t'(flit.payload);
-        entry = cld_table_entry_t'(Table[n][tag.dst.node]);
+        entry = table_entry(adaptive, n, int'(tag.dst.node));
         rsp = flit.vc >= VcRspEscape;
         at_dest = tag.dst.node == cld_node_t'(n);
         escape = at_dest ? tag.dst.port : (rsp ? entry.rsp_escape : entry.req_escape);
@@ -563,7 +621,7 @@ module cld_mesh_formal
     end
     created = inflight_next[CountWidth];
     undelivered = 1'b0;
-    if (BOUND != 0 && cycle_q == CycleWidth'(STOP + BOUND)) begin
+    if (BOUND != 0 && cycle_q == CycleWidth'(STOP + BOUND) && ready_since_stop_q) begin
       undelivered = inflight_q != '0 || (mark_taken_q && !mark_done_q) || src_open_q != '0;
     end
   end
@@ -590,7 +648,8 @@ module cld_mesh_formal
       for (genvar d = 0; d < Nodes; d++) begin : gen_dest
         always_ff @(posedge clk_i) begin
           if (started_q && rst_ni) begin
-            assert (u_mesh.gen_node[n].gen_live.u_router.u_route.table_q[d] == Table[n][d]);
+            assert (u_mesh.gen_node[n].gen_live.u_router.u_route.table_q[d] ==
+                    table_entry(adaptive, n, d));
           end
         end
       end

@@ -4,13 +4,9 @@ module cld_mesh_formal_tb;
   import cld_pkg::*;
 
   localparam int unsigned Endpoints = 12;
-  localparam int unsigned Harnesses = 4;
   localparam int unsigned Cycles = 20000;
-  localparam int unsigned Episode = 64;
-
-  // Escape and adaptive tables, each with free sinks and with the delivery bound
-  localparam bit [Harnesses-1:0] Adaptive = 4'b1010;
-  localparam bit [Harnesses-1:0] Delivery = 4'b1100;
+  localparam int unsigned LoadCycles = 81;
+  localparam int unsigned Episode = LoadCycles + 40;
 
   typedef struct packed {
     logic [Endpoints-1:0] send;
@@ -18,44 +14,62 @@ module cld_mesh_formal_tb;
     logic [Endpoints-1:0] send_tail;
     logic [Endpoints-1:0][3:0] send_dst;
     logic [Endpoints-1:0] mark;
+    logic ready;
     logic [Endpoints-1:0] return_credit;
     cld_vc_t [Endpoints-1:0] return_vc;
   } choice_t;
 
   logic clk;
-  logic [Harnesses-1:0] rst_n;
-  choice_t [Harnesses-1:0] choice;
-  int unsigned delivered[Harnesses];
+  logic [1:0] rst_n;
+  logic [1:0] adaptive;
+  choice_t [1:0] choice;
+  logic episode_ready;
+  int unsigned delivered[2];
+  int unsigned episodes;
 
-  for (genvar h = 0; h < Harnesses; h++) begin : gen_harness
-    cld_mesh_formal #(
-        .ADAPTIVE(Adaptive[h]),
-        .SINKS_READY(Delivery[h]),
-        .STOP(Delivery[h] ? 4 : 0),
-        .PACKETS(Delivery[h] ? 4 : 0),
-        .BOUND(Delivery[h] ? 24 : 0)
-    ) u_harness (
-        .clk_i(clk),
-        .rst_ni(rst_n[h]),
-        .send_i(choice[h].send),
-        .send_vc_i(choice[h].send_vc),
-        .send_tail_i(choice[h].send_tail),
-        .send_dst_i(choice[h].send_dst),
-        .mark_i(choice[h].mark),
-        .return_i(choice[h].return_credit),
-        .return_vc_i(choice[h].return_vc)
-    );
+  // Free traffic without a stop
+  cld_mesh_formal u_free (
+      .clk_i(clk),
+      .rst_ni(rst_n[0]),
+      .send_i(choice[0].send),
+      .send_vc_i(choice[0].send_vc),
+      .send_tail_i(choice[0].send_tail),
+      .send_dst_i(choice[0].send_dst),
+      .mark_i(choice[0].mark),
+      .adaptive_i(adaptive[0]),
+      .ready_i(choice[0].ready),
+      .return_i(choice[0].return_credit),
+      .return_vc_i(choice[0].return_vc)
+  );
 
-    // Count delivered flits
-    always_ff @(posedge clk) begin
-      if (rst_n[h]) begin
-        for (int n = 0; n < 9; n++) begin
-          if (u_harness.local_out_flit[n].valid) delivered[h]++;
-        end
-        for (int a = 0; a < 4; a++) begin
-          if (u_harness.ap_out_flit[a].valid) delivered[h]++;
-        end
-      end
+  // Short episodes with the delivery bound of the proof
+  cld_mesh_formal #(
+      .STOP(2),
+      .PACKETS(2),
+      .BOUND(26)
+  ) u_bound (
+      .clk_i(clk),
+      .rst_ni(rst_n[1]),
+      .send_i(choice[1].send),
+      .send_vc_i(choice[1].send_vc),
+      .send_tail_i(choice[1].send_tail),
+      .send_dst_i(choice[1].send_dst),
+      .mark_i(choice[1].mark),
+      .adaptive_i(adaptive[1]),
+      .ready_i(choice[1].ready),
+      .return_i(choice[1].return_credit),
+      .return_vc_i(choice[1].return_vc)
+  );
+
+  // Count delivered flits
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < 9; n++) begin
+      if (rst_n[0] && u_free.local_out_flit[n].valid) delivered[0]++;
+      if (rst_n[1] && u_bound.local_out_flit[n].valid) delivered[1]++;
+    end
+    for (int a = 0; a < 4; a++) begin
+      if (rst_n[0] && u_free.ap_out_flit[a].valid) delivered[0]++;
+      if (rst_n[1] && u_bound.ap_out_flit[a].valid) delivered[1]++;
     end
   end
 
@@ -65,7 +79,7 @@ module cld_mesh_formal_tb;
 
   // Draw free inputs after every rising edge
   task automatic draw();
-    for (int h = 0; h < Harnesses; h++) begin
+    for (int h = 0; h < 2; h++) begin
       for (int e = 0; e < Endpoints; e++) begin
         choice[h].send[e] = ($urandom_range(3) != 0);
         choice[h].send_vc[e] = cld_vc_t'($urandom_range(NumVcs - 1));
@@ -75,37 +89,54 @@ module cld_mesh_formal_tb;
         choice[h].return_credit[e] = ($urandom_range(2) != 0);
         choice[h].return_vc[e] = cld_vc_t'($urandom_range(NumVcs - 1));
       end
+      choice[h].ready = ($urandom_range(7) == 0);
     end
+    // Keep the sinks of most bounded episodes ready, so the bound is checked
+    if (episode_ready) choice[1].ready = 1'b1;
+  endtask
+
+  // Reset one harness and load its tables again
+  task automatic restart(int h, logic adaptive_tables);
+    rst_n[h] = 1'b0;
+    adaptive[h] = adaptive_tables;
+    @(posedge clk);
+    #1 rst_n[h] = 1'b1;
   endtask
 
   initial begin
-    for (int h = 0; h < Harnesses; h++) delivered[h] = 0;
+    delivered[0] = 0;
+    delivered[1] = 0;
+    episodes = 0;
+    episode_ready = 1'b1;
+    adaptive = 2'b00;
     rst_n = '0;
     draw();
     repeat (3) @(posedge clk);
     #1 rst_n = '1;
     $display("cld_mesh_formal_tb: reset released, running %0d cycles", Cycles);
-    for (int c = 0; c < Cycles; c++) begin
+    for (int c = 1; c <= Cycles; c++) begin
       @(posedge clk);
       #1 draw();
 
-      // Restart the delivery harnesses for a new episode after their table load
-      if (c % (Episode + 81) == Episode + 80) begin
-        for (int h = 0; h < Harnesses; h++) begin
-          if (Delivery[h]) rst_n[h] = 1'b0;
-        end
-        @(posedge clk);
-        #1 rst_n = '1;
+      // Switch the free run to the adaptive tables halfway
+      if (c == Cycles / 2) begin
+        $display("cld_mesh_formal_tb: free run switches to the adaptive tables");
+        restart(0, 1'b1);
       end
-      if (c % 5000 == 4999) begin
-        $display("cld_mesh_formal_tb: cycle %0d, flits delivered %0d %0d %0d %0d", c + 1,
-                 delivered[0], delivered[1], delivered[2], delivered[3]);
+
+      // Start a new bounded episode, alternating the tables
+      if (c % Episode == 0) begin
+        episodes++;
+        episode_ready = ($urandom_range(3) != 0);
+        restart(1, !adaptive[1]);
+      end
+      if (c % 5000 == 0) begin
+        $display("cld_mesh_formal_tb: cycle %0d, %0d flits delivered in the free run, %0d in %0d episodes",
+                 c, delivered[0], delivered[1], episodes);
       end
     end
-    for (int h = 0; h < Harnesses; h++) begin
-      if (delivered[h] < (Delivery[h] ? Cycles / 40 : Cycles / 4)) begin
-        $error("cld_mesh_formal_tb: harness %0d delivered only %0d flits", h, delivered[h]);
-      end
+    if (delivered[0] < Cycles / 4 || delivered[1] < episodes) begin
+      $error("cld_mesh_formal_tb: only %0d and %0d flits delivered", delivered[0], delivered[1]);
     end
     $display("cld_mesh_formal_tb: PASS");
     $finish;
