@@ -156,3 +156,283 @@ Not covered
 - Flit conservation for a tracked packet is not proved. The ``misorder``
   check finds a lost or repeated body flit but not a lost packet.
 - The 3x3 mesh with a 1x1 region has no proof yet.
+
+Mesh proof
+----------
+
+The mesh harness ``cld_mesh_formal`` places ``cld_mesh`` at a 3x3
+configuration with a 1x1 region at (1, 1). The eight routers form a ring
+around the region, and the inner port of each of the four routers beside it
+is an access point. The configuration is defined in the harness, so
+``cld_pkg`` is unchanged. The flit has the fields of ``cld_flit_t`` and a
+17-bit payload: the destination endpoint at the low bits, where the routers
+read it, then the flit's place in its packet, the index of its source
+endpoint and a tracking mark.
+
+The routing tables are the all-to-all tables that the reference model builds
+for this configuration, escape-only and adaptive. The escape ports are the
+same in both, and the adaptive tables add the adaptive masks.
+``cld_mesh_tables.c`` links the model's topology and table builder, checks
+the tables as the model does, and writes them to
+``cld_mesh_formal_tables_pkg.sv``, a generated file committed with its
+generator. You regenerate it with::
+
+   gcc -Idv/model dv/formal_mesh/cld_mesh_tables.c dv/model/cld_route.c \
+     dv/model/cld_topo.c -o cld_mesh_tables
+   ./cld_mesh_tables dv/formal_mesh/cld_mesh_formal_tables_pkg.sv
+
+Which table set is loaded is a free input sampled during reset, so one proof
+covers both. Loading the tables over the configuration bus takes 81 cycles
+before any traffic, far more than the proof depth. The proof script
+``tables.ys`` therefore removes the table and neighbour-copy registers of
+every router and drives them from images that the harness builds from the
+package, and an assertion checks in every step that each router's table
+equals the package. The Verilator run loads the same tables over the
+configuration bus, one entry per cycle, before it sends any traffic.
+
+Assumptions
+~~~~~~~~~~~
+
+The harness drives the local port of every router and every access point,
+twelve sources in all, and receives at the same twelve sinks. It shapes the
+free inputs into legal traffic:
+
+- A source sends on a VC only while it holds a credit, starting from four.
+- A packet has one to five flits and is sent head to tail on one VC. Packets
+  on different VCs of a source interleave freely.
+- A head may name any of the other eleven endpoints and any of the six VCs.
+- A sink returns credits for buffered flits by free choice, one per cycle. In
+  a cycle in which ``ready_i`` is set, every sink returns a credit for a
+  buffered flit.
+- The solver may mark one packet, at the cycle and source it chooses. Its
+  flits carry the mark.
+- The patience value is four, its reset value. Reset is asserted in the
+  first cycle only.
+- Registers without a reset (buffer contents, link payload registers) start
+  at zero. This removes about 49,000 free initial bits, and it means the
+  proof cannot find a read of a data register before its first write.
+
+Properties
+~~~~~~~~~~
+
+The checks watch every router output, including the links between routers,
+through hierarchical references into ``cld_mesh``.
+
+.. list-table:: Mesh properties
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Vector
+     - Property
+   * - ``overflow``
+     - No flit is sent on an output VC whose receiver holds four flits, and no
+       receiver level exceeds four, so no credit count exceeds the buffer
+       depth or goes below zero.
+   * - ``spare_credit``, ``src_spare``
+     - No router returns a credit for an empty VC, and no source ends up with
+       more than four credits.
+   * - ``interleave``
+     - On every VC of every link, a head arrives only when no packet is open,
+       and each body flit comes from the source of the open packet.
+   * - ``misorder``
+     - The flits of a packet cross every link in order, none lost or
+       repeated.
+   * - ``wrong_port``
+     - An escape or express head leaves every router by the escape port of
+       the loaded entry for its class (the destination port at the last
+       router), and an adaptive head by a port of the adaptive mask.
+   * - ``wrong_vc``
+     - The marked head keeps its class, keeps the express VC if it started
+       there, and stays on the escape VC once it has taken it.
+   * - ``misdelivered``
+     - Every flit leaves at the endpoint its head names.
+   * - ``mark_lost``, ``mark_extra``
+     - The marked packet's flits leave exactly once and in order, at its
+       destination, and none leaves before it was sent.
+   * - ``created``
+     - The mesh never delivers more flits than were sent into it.
+   * - ``undelivered``
+     - With injection stopped after two packets or two cycles, and every sink
+       ready since, no flit is left in the mesh 26 cycles later, no packet is
+       open and a marked packet has left whole.
+
+Results
+~~~~~~~
+
+.. list-table:: Mesh proof
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Proof
+     - Mode
+     - Result
+   * - ``cld_mesh.sby``
+     - ``bmc``, depth 6, ``abc bmc3``
+     - MESHRESULT
+
+MESHTIME
+
+Depth 6 reaches the first hop only. A head sent in the cycle after reset is
+on the first router's output link in step 4, so the link checks see the
+first two flits of each packet leave the routers they entered by, and the
+escape ports of the first hop. Step 7 did not finish within three minutes.
+A packet crossing the mesh around the region (four hops, 3h+4 = 16 cycles for
+a head at zero load, and about 28 cycles with a second five-flit packet on
+its path) needs a depth near 30, which this bounded proof does not reach.
+The delivery bound (``undelivered``) is therefore checked only in the
+Verilator run, and the longer routes are covered by the router proof hop by
+hop and by the Verilator run.
+
+The Verilator run ``cld_mesh_formal_tb`` (listed in ``sim.txt``) has two
+harnesses. One sends free traffic for 20,000 cycles, with escape-only tables
+for the first half and adaptive tables for the second, with no limit on
+packets. The other runs episodes of 121 cycles, each a table load, two
+packets started in the first two cycles and the delivery check at cycle 28,
+alternating the tables, with every sink ready in about three episodes of
+four. The same vectors are checked by the concurrent assertions of
+``cld_mesh_formal_sva``, bound into the harness, and the routers' own
+assertions run too.
+
+Not covered
+~~~~~~~~~~~
+
+- Routes beyond the first hop, the delivery bound and a crossing under
+  contention are not proved, as described above.
+- ``wrong_vc`` is checked for the marked packet only, because the harness
+  does not see which input VC a flit left by. The router proof checks every
+  flit.
+- Table writes during traffic and the drain handshake are not covered.
+- A reduced ``cld_ni_axi_init`` is not placed in the mesh harness. The mesh
+  alone stops at depth 6, and the reorder buffer alone at depth 9, so the
+  two together would prove nothing about end-to-end ordering.
+
+Interface ordering proofs
+-------------------------
+
+The reorder buffer harness ``cld_rob_formal`` places ``cld_ni_rob`` with eight
+read slots and eight write entries, the smallest the free-slot picker
+accepts. Two of the sixteen AXI IDs are used. The harness passes a narrow R
+entry type with 8-bit data, and the RAM wrapper is replaced by a stand-in
+(``dv/formal_iface/cld_ram_1p.sv``) that keeps the low eight bits of each
+word. Like the RAM macro, the stand-in shows read data only in the cycle after
+a read, and returns a value that is never a harness tag at other times. Each
+network data word carries a tag naming the ID and the per-ID sequence number
+of its chunk, so the tag seen at the R output tells the harness which chunk
+the data came from.
+
+Assumptions
+~~~~~~~~~~~
+
+- The read splitter reserves chunks of one or two 16-byte beats in one
+  32-byte word, bursts of any number of chunks, and the chunks of a burst
+  back to back for one ID. A chunk may be answered locally with any
+  response.
+- The write collector reserves bursts of one or two chunks, each answered by
+  the network or locally.
+- The network answers any slot or entry that waits for it, in any order,
+  with any response. A read response is a head and one data flit, on any of
+  the three response VCs. Packets of different VCs interleave, and the data
+  flit may come any number of cycles after its head.
+- The tile takes R and B by free choice.
+- Flush and burst cut are held low. Reset is asserted in the first cycle
+  only, and registers without a reset start at zero.
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Reorder buffer properties
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Vector
+     - Property
+   * - ``slot_reused``, ``entry_reused``, ``entry_wrong``
+     - A reservation is granted only a slot or entry that holds no chunk, and
+       every chunk of a write burst joins the entry of its first chunk. A
+       request therefore never leaves without its response space.
+   * - ``r_unknown``, ``r_early``
+     - Every R entry is the next chunk of its ID in reservation order, and a
+       network chunk's data leaves only after it has arrived. No chunk leaves
+       twice and none is invented.
+   * - ``r_wrong``, ``r_interleave``
+     - The entry carries its chunk's data, response, pairing and last marks,
+       and a burst is not interleaved with another on R.
+   * - ``b_unknown``, ``b_early``, ``b_wrong``
+     - Every B response is the next burst of its ID, leaves only after every
+       chunk has answered, and carries the most severe response.
+
+Results
+~~~~~~~
+
+.. list-table:: Interface proofs
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Proof
+     - Mode
+     - Result
+   * - ``cld_rob.sby``
+     - ``bmc``, depth 9, ``abc bmc3``
+     - ROBRESULT
+
+ROBTIME
+
+The first R entry of a chunk answered by the network can appear in step 7
+(reservation in step 1, head and data flits in steps 2 and 3). A chunk
+answered locally can reach R in step 5, so depth 9 covers two chunks of one
+ID leaving in order, one of them local, and a write burst answered by the
+network. Step 10 did not finish within ten minutes.
+
+The Verilator run ``cld_rob_formal_tb`` drives the same harness with random
+choices for 50,000 cycles and checks the vectors with the concurrent
+assertions of ``cld_rob_formal_sva``, together with the reorder buffer's own
+assertions.
+
+Not covered
+~~~~~~~~~~~
+
+- The stream receiver (``cld_ni_stream_rx``) has no proof. Its flow and slot
+  counts come from ``cld_pkg`` (8 flows, 64 slots with per-byte keep bits),
+  so it cannot be reduced without changing the package, and its state is
+  several times that of the reduced reorder buffer, which already stops at
+  depth 9. Per-flow order is covered by the stream testbenches only.
+- Two network-answered chunks of one ID returned in reverse order reach R
+  only after step 9, so that case is covered by the Verilator run and the
+  reorder buffer testbench, not by the proof.
+- Tile reset (flush and burst cut) is not covered.
+- There is no bounded liveness check, so a response held back forever is
+  found only by the Verilator run.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each proof was run once against a copy of the RTL with a deliberate test bug,
+to show that it can fail. The patches are in the ``faults`` folder of each
+proof folder, and ``dv/formal_mesh/run_faults.sh <folder>`` applies each to a
+copy under the build folder and runs the proof, which must fail. These runs
+are not part of ``make formal``.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Patch
+     - Bug
+     - Result
+   * - ``credit_kept.patch``
+     - The VC allocator does not decrement a credit when a flit leaves.
+     - FAULT1
+   * - ``body_lost.patch``
+     - The crossbar output drops body flits between head and tail.
+     - FAULT2
+   * - ``escape_turned.patch``
+     - A request head from a local or access-point port takes the escape
+       port opposite to its table entry.
+     - FAULT3
+   * - ``slot_dropped.patch``
+     - A read reservation does not mark its slot busy.
+     - FAULT4
+   * - ``list_swapped.patch``
+     - A reservation becomes the head of its ID's list even when the list is
+       not empty, which swaps the order of responses.
+     - FAULT5

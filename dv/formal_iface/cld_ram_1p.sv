@@ -14,12 +14,15 @@ module cld_ram_1p #(
 
   // Keep only the low bits, which carry the harness tags
   localparam int unsigned Kept = 8;
+  localparam logic [Kept-1:0] Stale = '1;
 
   logic [Kept-1:0] memory_q[WORDS];
   logic [Kept-1:0] rdata_q;
+  logic read_q;
 
-  // Write or read one word, holding read data until the next read
+  // Write or read one word
   always_ff @(posedge clk_i) begin
+    read_q <= req_i && !we_i;
     if (req_i) begin
       if (we_i) begin
         memory_q[addr_i] <= wdata_i[Kept-1:0];
@@ -29,6 +32,8 @@ module cld_ram_1p #(
     end
   end
 
-  assign rdata_o = WIDTH'(rdata_q);
+  // Show read data only in the cycle after a read, as the macro does
+  // Other cycles return a value that is never a harness tag, so data used late is caught.
+  assign rdata_o = WIDTH'(read_q ? rdata_q : Stale);
 
 endmodule

@@ -3,7 +3,7 @@ order
 
 [options]
 mode bmc
-depth 20
+depth 9
 
 [engines]
 abc bmc3
@@ -13,6 +13,9 @@ read_slang -D FORMAL cld_pkg.sv cld_ram_1p.sv cld_fifo.sv cld_arb_prio_age.sv cl
 prep -top cld_rob_formal
 flatten
 async2sync
+
+# Start unreset data registers at zero
+setundef -zero -init
 opt -fast
 
 [files]

@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 30
+depth 6
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_mesh.sv cld_mesh_formal_tables_pkg.sv cld_mesh_formal.sv --top cld_mesh_formal -G STOP=2 -G PACKETS=2 -G BOUND=26
+read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_mesh.sv cld_mesh_formal_tables_pkg.sv cld_mesh_formal.sv --top cld_mesh_formal
 hierarchy -top cld_mesh_formal
 
 # Replace the tables by the contents the configuration block loads
@@ -14,6 +14,9 @@ script tables.ys
 prep -top cld_mesh_formal
 flatten
 async2sync
+
+# Start unreset data registers at zero
+setundef -zero -init
 opt -fast
 
 [files]

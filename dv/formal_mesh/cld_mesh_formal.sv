@@ -28,6 +28,9 @@ module cld_mesh_formal
     // Table choice, sampled in reset
     input logic adaptive_i,
 
+    // Free traffic without a stop, for simulation only
+    input logic endless_i,
+
     // Free choices of the sinks
     input logic                    ready_i,
     input logic    [Endpoints-1:0] return_i,
@@ -67,7 +70,7 @@ module cld_mesh_formal
   localparam int unsigned Tiles = num_tiles(MeshCfg);
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
   localparam int unsigned SeqWidth = 3;
-  localparam int unsigned CountWidth = 8;
+  localparam int unsigned CountWidth = 11;
   localparam int unsigned CycleWidth = 8;
 
   // Tiles first in node order, then the access points
@@ -168,6 +171,7 @@ module cld_mesh_formal
   logic            [Endpoints-1:0]                              head_allowed;
   logic                                                         loaded;
   logic                                                         adaptive;
+  logic                                                         endless;
   logic                                                         adaptive_q;
   logic                                                         sinks_ready;
   logic                                                         ready_since_stop_q;
@@ -222,13 +226,19 @@ module cld_mesh_formal
   end
 
   // Stop new packets after STOP cycles or PACKETS heads, where set
-  assign injecting = loaded && (STOP == 0 || cycle_q < CycleWidth'(STOP));
+`ifdef FORMAL
+  assign endless = 1'b0;
+`else
+  assign endless = endless_i;
+`endif
+
+  assign injecting = loaded && (endless || STOP == 0 || cycle_q < CycleWidth'(STOP));
 
   always_comb begin
     logic [CountWidth-1:0] started;
     started = heads_q;
     for (int e = 0; e < Endpoints; e++) begin
-      head_allowed[e] = injecting && (PACKETS == 0 || started < CountWidth'(PACKETS));
+      head_allowed[e] = injecting && (endless || PACKETS == 0 || started < CountWidth'(PACKETS));
       started = started + CountWidth'(send_i[e] && !src_open_q[e][send_vc_i[e]]);
     end
   end
@@ -621,7 +631,7 @@ module cld_mesh_formal
     end
     created = inflight_next[CountWidth];
     undelivered = 1'b0;
-    if (BOUND != 0 && cycle_q == CycleWidth'(STOP + BOUND) && ready_since_stop_q) begin
+    if (BOUND != 0 && !endless && cycle_q == CycleWidth'(STOP + BOUND) && ready_since_stop_q) begin
       undelivered = inflight_q != '0 || (mark_taken_q && !mark_done_q) || src_open_q != '0;
     end
   end

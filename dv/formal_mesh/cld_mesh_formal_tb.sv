@@ -28,7 +28,11 @@ module cld_mesh_formal_tb;
   int unsigned episodes;
 
   // Free traffic without a stop
-  cld_mesh_formal u_free (
+  cld_mesh_formal #(
+      .STOP(2),
+      .PACKETS(2),
+      .BOUND(26)
+  ) u_free (
       .clk_i(clk),
       .rst_ni(rst_n[0]),
       .send_i(choice[0].send),
@@ -37,6 +41,7 @@ module cld_mesh_formal_tb;
       .send_dst_i(choice[0].send_dst),
       .mark_i(choice[0].mark),
       .adaptive_i(adaptive[0]),
+      .endless_i(1'b1),
       .ready_i(choice[0].ready),
       .return_i(choice[0].return_credit),
       .return_vc_i(choice[0].return_vc)
@@ -56,6 +61,7 @@ module cld_mesh_formal_tb;
       .send_dst_i(choice[1].send_dst),
       .mark_i(choice[1].mark),
       .adaptive_i(adaptive[1]),
+      .endless_i(1'b0),
       .ready_i(choice[1].ready),
       .return_i(choice[1].return_credit),
       .return_vc_i(choice[1].return_vc)
