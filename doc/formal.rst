@@ -268,9 +268,15 @@ Results
      - Result
    * - ``cld_mesh.sby``
      - ``bmc``, depth 6, ``abc bmc3``
-     - MESHRESULT
+     - All properties hold for 6 steps from reset, with either table set
 
-MESHTIME
+The run took 5.5 minutes of processor time, of which the Yosys front end,
+which elaborates and folds the eight routers, took about 5 minutes and the
+solver 25 seconds. It was measured by running ``sby`` on the file as the
+formal runner does, on a shared machine with a load of about 24 on 8 cores,
+where it took 12.5 minutes of wall time. The Verilator build of the mesh
+harness took 22 minutes of wall time on the same machine, almost all in the
+C++ compiler, and the 20,000-cycle run took 56 seconds.
 
 Depth 6 reaches the first hop only. A head sent in the cycle after reset is
 on the first router's output link in step 4, so the link checks see the
@@ -373,9 +379,10 @@ Results
      - Result
    * - ``cld_rob.sby``
      - ``bmc``, depth 9, ``abc bmc3``
-     - ROBRESULT
+     - All properties hold for 9 steps from reset
 
-ROBTIME
+The run took 19 seconds of processor time and 54 seconds of wall time on the
+same loaded machine, measured the same way.
 
 The first R entry of a chunk answered by the network can appear in step 7
 (reservation in step 1, head and data flits in steps 2 and 3). A chunk
@@ -412,6 +419,12 @@ proof folder, and ``dv/formal_mesh/run_faults.sh <folder>`` applies each to a
 copy under the build folder and runs the proof, which must fail. These runs
 are not part of ``make formal``.
 
+When a proof of these harnesses fails, the solver reports the failed
+assertion and its step, but ``yosys-witness`` then fails to convert the
+trace, and SymbiYosys ends with ERROR rather than FAIL. Either status fails
+``make formal``, and the script counts a reported failed assertion as
+caught. It names the assertion by its source line.
+
 .. list-table:: Deliberate test bugs
    :header-rows: 1
    :widths: 25 40 35
@@ -431,8 +444,8 @@ are not part of ``make formal``.
      - FAULT3
    * - ``slot_dropped.patch``
      - A read reservation does not mark its slot busy.
-     - FAULT4
+     - Caught in step 3 by ``slot_reused``
    * - ``list_swapped.patch``
      - A reservation becomes the head of its ID's list even when the list is
        not empty, which swaps the order of responses.
-     - FAULT5
+     - Caught in step 5 by ``b_early``, through the write list

@@ -31,11 +31,11 @@ module cld_rob_formal
 
     // Free choices of the network
     input logic                       net_valid_i,
-    input logic [1:0]                 net_vc_i,
+    input logic [                1:0] net_vc_i,
     input logic                       net_write_i,
-    input logic [$clog2(SLOTS)-1:0]   net_slot_i,
+    input logic [  $clog2(SLOTS)-1:0] net_slot_i,
     input logic [$clog2(ENTRIES)-1:0] net_entry_i,
-    input logic [1:0]                 net_resp_i,
+    input logic [                1:0] net_resp_i,
 
     // Free choices of the tile
     input logic r_ready_i,
@@ -94,101 +94,102 @@ module cld_rob_formal
   endfunction
 
   // Reservation ports
-  logic                            rd_rsv_valid;
-  logic                            rd_rsv_ready;
-  logic      [TileIdWidth-1:0]     rd_rsv_id;
-  logic      [BlockOffsetWidth-1:0] rd_rsv_offset;
-  logic      [ChunkBeatsWidth-1:0] rd_rsv_beats;
-  logic                            rd_rsv_first;
-  slot_t                           rd_rsv_slot;
-  logic                            rd_fire;
-  logic                            wr_rsv_valid;
-  logic                            wr_rsv_ready;
-  logic      [TileIdWidth-1:0]     wr_rsv_id;
-  logic                            wr_rsv_first;
-  logic                            wr_rsv_last;
-  entry_t                          wr_rsv_entry;
-  logic                            wr_fire;
+  logic                                               rd_rsv_valid;
+  logic                                               rd_rsv_ready;
+  logic        [     TileIdWidth-1:0]                 rd_rsv_id;
+  logic        [BlockOffsetWidth-1:0]                 rd_rsv_offset;
+  logic        [ ChunkBeatsWidth-1:0]                 rd_rsv_beats;
+  logic                                               rd_rsv_first;
+  slot_t                                              rd_rsv_slot;
+  logic                                               rd_fire;
+  logic                                               wr_rsv_valid;
+  logic                                               wr_rsv_ready;
+  logic        [     TileIdWidth-1:0]                 wr_rsv_id;
+  logic                                               wr_rsv_first;
+  logic                                               wr_rsv_last;
+  entry_t                                             wr_rsv_entry;
+  logic                                               wr_fire;
 
   // Network and tile ports
-  cld_flit_t                       rsp_flit;
-  cld_header_t                     header;
-  logic                            r_valid;
-  rpack_t                          r_pack;
-  logic                            b_valid;
-  cld_tile_b_t                     b_pack;
+  cld_flit_t                                          rsp_flit;
+  cld_header_t                                        header;
+  logic                                               r_valid;
+  rpack_t                                             r_pack;
+  logic                                               b_valid;
+  cld_tile_b_t                                        b_pack;
   // verilator lint_off UNUSEDSIGNAL
-  logic      [SLOTS-1:0]           rd_waiting;
-  logic      [ENTRIES-1:0]         wr_pending;
-  logic                            empty;
-  logic                            lat_rd_valid;
-  logic      [15:0]                lat_rd;
-  logic                            lat_wr_valid;
-  logic      [15:0]                lat_wr;
+  logic        [           SLOTS-1:0]                 rd_waiting;
+  logic        [         ENTRIES-1:0]                 wr_pending;
+  logic                                               empty;
+  logic                                               lat_rd_valid;
+  logic        [                15:0]                 lat_rd;
+  logic                                               lat_wr_valid;
+  logic        [                15:0]                 lat_wr;
   // verilator lint_on UNUSEDSIGNAL
 
   // Open bursts of the splitter and collector
-  logic                            rd_open_q;
-  logic                            rd_open_id_q;
-  logic                            wr_open_q;
-  logic                            wr_open_id_q;
-  entry_t                          wr_open_entry_q;
-  logic      [ChunkWidth-1:0]      wr_chunks_q;
+  logic                                               rd_open_q;
+  logic                                               rd_open_id_q;
+  logic                                               wr_open_q;
+  logic                                               wr_open_id_q;
+  entry_t                                             wr_open_entry_q;
+  logic        [      ChunkWidth-1:0]                 wr_chunks_q;
 
   // Reference state per slot
-  logic      [SLOTS-1:0]           slot_held_q;
-  logic      [SLOTS-1:0]           slot_asked_q;
-  logic      [SLOTS-1:0]           slot_arrived_q;
-  logic      [SLOTS-1:0]           slot_id_q;
-  seq_t      [SLOTS-1:0]           slot_seq_q;
-  logic      [SLOTS-1:0][1:0]      slot_word_q;
-  logic      [SLOTS-1:0]           slot_pair_q;
-  logic      [SLOTS-1:0]           slot_last_q;
-  logic      [SLOTS-1:0]           slot_local_q;
-  logic      [SLOTS-1:0][1:0]      slot_resp_q;
+  logic        [           SLOTS-1:0]                 slot_held_q;
+  logic        [           SLOTS-1:0]                 slot_asked_q;
+  logic        [           SLOTS-1:0]                 slot_arrived_q;
+  logic        [           SLOTS-1:0]                 slot_id_q;
+  seq_t        [           SLOTS-1:0]                 slot_seq_q;
+  logic        [           SLOTS-1:0][           1:0] slot_word_q;
+  logic        [           SLOTS-1:0]                 slot_pair_q;
+  logic        [           SLOTS-1:0]                 slot_last_q;
+  logic        [           SLOTS-1:0]                 slot_local_q;
+  logic        [           SLOTS-1:0][           1:0] slot_resp_q;
 
   // Reference state per write entry
-  logic      [ENTRIES-1:0]         entry_held_q;
-  logic      [ENTRIES-1:0]         entry_closed_q;
-  logic      [ENTRIES-1:0]         entry_id_q;
-  seq_t      [ENTRIES-1:0]         entry_seq_q;
-  logic      [ENTRIES-1:0][ChunkWidth-1:0] entry_asked_q;
-  logic      [ENTRIES-1:0][ChunkWidth-1:0] entry_answered_q;
-  logic      [ENTRIES-1:0][1:0]    entry_resp_q;
+  logic        [         ENTRIES-1:0]                 entry_held_q;
+  logic        [         ENTRIES-1:0]                 entry_closed_q;
+  logic        [         ENTRIES-1:0]                 entry_id_q;
+  seq_t        [         ENTRIES-1:0]                 entry_seq_q;
+  logic        [         ENTRIES-1:0][ChunkWidth-1:0] entry_asked_q;
+  logic        [         ENTRIES-1:0][ChunkWidth-1:0] entry_answered_q;
+  logic        [         ENTRIES-1:0][           1:0] entry_resp_q;
 
   // Per-ID order
-  seq_t      [Ids-1:0]             rd_in_q;
-  seq_t      [Ids-1:0]             rd_out_q;
-  seq_t      [Ids-1:0]             wr_in_q;
-  seq_t      [Ids-1:0]             wr_out_q;
-  logic                            r_open_q;
-  logic      [TileIdWidth-1:0]     r_open_id_q;
-  logic      [ENTRIES-1:0][1:0]    entry_resp_next;
+  seq_t        [             Ids-1:0]                 rd_in_q;
+  seq_t        [             Ids-1:0]                 rd_out_q;
+  seq_t        [             Ids-1:0]                 wr_in_q;
+  seq_t        [             Ids-1:0]                 wr_out_q;
+  logic                                               r_open_q;
+  logic        [     TileIdWidth-1:0]                 r_open_id_q;
+  logic        [         ENTRIES-1:0][           1:0] entry_resp_next;
 
   // Network packets per response VC
-  logic      [RspVcs-1:0]          vc_open_q;
-  slot_t     [RspVcs-1:0]          vc_slot_q;
-  logic                            net_read;
-  logic                            net_write;
-  logic                            net_data;
+  logic        [          RspVcs-1:0]                 vc_open_q;
+  slot_t       [          RspVcs-1:0]                 vc_slot_q;
+  logic                                               net_read;
+  logic                                               net_write;
+  logic                                               net_data;
+  logic        [                 1:0]                 net_vc_index;
 
   // Matches at the tile outputs
-  logic      [SLOTS-1:0]           r_match;
-  logic      [ENTRIES-1:0]         b_match;
-  slot_t                           r_slot;
-  entry_t                          b_entry;
+  logic        [           SLOTS-1:0]                 r_match;
+  logic        [         ENTRIES-1:0]                 b_match;
+  slot_t                                              r_slot;
+  entry_t                                             b_entry;
 
   // Checks
-  logic                            slot_reused;
-  logic                            entry_reused;
-  logic                            entry_wrong;
-  logic                            r_unknown;
-  logic                            r_early;
-  logic                            r_wrong;
-  logic                            r_interleave;
-  logic                            b_unknown;
-  logic                            b_early;
-  logic                            b_wrong;
+  logic                                               slot_reused;
+  logic                                               entry_reused;
+  logic                                               entry_wrong;
+  logic                                               r_unknown;
+  logic                                               r_early;
+  logic                                               r_wrong;
+  logic                                               r_interleave;
+  logic                                               b_unknown;
+  logic                                               b_early;
+  logic                                               b_wrong;
 
   // Shape reservations from the free choices
   assign rd_rsv_valid = rd_valid_i;
@@ -204,12 +205,15 @@ module cld_rob_formal
   assign wr_rsv_last = wr_last_i || wr_chunks_q == ChunkWidth'(MAX_CHUNKS - 1);
   assign wr_fire = wr_rsv_valid && wr_rsv_ready;
 
+  // Fold the fourth VC choice onto the first
+  assign net_vc_index = (net_vc_i == 2'd3) ? 2'd0 : net_vc_i;
+
   // Return one flit from the network, packets of a VC in order, VCs in any order
   always_comb begin
-    logic       open;
-    cld_vc_t    vc;
-    logic [1:0] vc_index;
-    vc_index = (net_vc_i == 2'd3) ? 2'd0 : net_vc_i;
+    logic          open;
+    cld_vc_t       vc;
+    logic    [1:0] vc_index;
+    vc_index = net_vc_index;
     vc = VcRspEscape + cld_vc_t'(vc_index);
     open = vc_open_q[vc_index];
     header = '0;
@@ -222,8 +226,8 @@ module cld_rob_formal
         net_data = 1'b1;
         rsp_flit.valid = 1'b1;
         rsp_flit.tail = 1'b1;
-        rsp_flit.payload = FlitWidth'(tag_of(slot_id_q[vc_slot_q[vc_index]],
-                                             slot_seq_q[vc_slot_q[vc_index]]));
+        rsp_flit.payload =
+            FlitWidth'(tag_of(slot_id_q[vc_slot_q[vc_index]], slot_seq_q[vc_slot_q[vc_index]]));
       end else if (!net_write_i) begin
         net_read = slot_held_q[net_slot_i] && !slot_local_q[net_slot_i] && !slot_asked_q[net_slot_i];
         header.pkt_type = PktReadRsp;
@@ -356,12 +360,12 @@ module cld_rob_formal
         end
       end
       if (net_read) begin
-        vc_open_q[net_vc_i == 2'd3 ? 2'd0 : net_vc_i] <= 1'b1;
+        vc_open_q[net_vc_index]  <= 1'b1;
         slot_asked_q[net_slot_i] <= 1'b1;
       end
       if (net_data) begin
-        vc_open_q[net_vc_i == 2'd3 ? 2'd0 : net_vc_i] <= 1'b0;
-        slot_arrived_q[vc_slot_q[net_vc_i == 2'd3 ? 2'd0 : net_vc_i]] <= 1'b1;
+        vc_open_q[net_vc_index] <= 1'b0;
+        slot_arrived_q[vc_slot_q[net_vc_index]] <= 1'b1;
       end
       if (net_write) begin
         entry_answered_q[net_entry_i] <= entry_answered_q[net_entry_i] + 1'b1;
@@ -376,7 +380,7 @@ module cld_rob_formal
       end
       if (b_valid && b_ready_i && b_pack.id < TileIdWidth'(Ids)) begin
         wr_out_q[b_pack.id[0]] <= wr_out_q[b_pack.id[0]] + 1'b1;
-        entry_held_q[b_entry] <= 1'b0;
+        entry_held_q[b_entry]  <= 1'b0;
       end
     end
   end
@@ -393,7 +397,7 @@ module cld_rob_formal
       slot_resp_q[rd_rsv_slot] <= rd_local_i ? rd_resp_i : RespOkay;
     end
     if (net_read) begin
-      vc_slot_q[net_vc_i == 2'd3 ? 2'd0 : net_vc_i] <= net_slot_i;
+      vc_slot_q[net_vc_index] <= net_slot_i;
       slot_resp_q[net_slot_i] <= (net_resp_i == RespExOkay) ? RespOkay : net_resp_i;
     end
     if (wr_fire && wr_rsv_first) begin
@@ -431,10 +435,10 @@ module cld_rob_formal
         (r_pack.second != slot_pair_q[r_slot] ||
          r_pack.data[DataTagWidth-1:0] != (slot_local_q[r_slot] ? '0 :
                                        tag_of(slot_id_q[r_slot], slot_seq_q[r_slot])) ||
-         r_pack.resp[0] != slot_resp_q[r_slot] ||
-         r_pack.last[0] != (slot_last_q[r_slot] && !slot_pair_q[r_slot]) ||
-         (slot_pair_q[r_slot] && (r_pack.resp[1] != slot_resp_q[r_slot] ||
-                                  r_pack.last[1] != slot_last_q[r_slot])));
+        r_pack.resp[0] != slot_resp_q[r_slot] ||
+        r_pack.last[0] != (slot_last_q[r_slot] && !slot_pair_q[r_slot]) ||
+        (slot_pair_q[r_slot] &&
+         (r_pack.resp[1] != slot_resp_q[r_slot] || r_pack.last[1] != slot_last_q[r_slot])));
 
     r_interleave = r_valid && r_open_q && r_pack.id != r_open_id_q;
 

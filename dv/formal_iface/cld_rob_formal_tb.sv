@@ -83,7 +83,7 @@ module cld_rob_formal_tb;
   endtask
 
   // Count tile responses
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst_n && u_harness.r_valid && r_ready) reads_out++;
     if (rst_n && u_harness.b_valid && b_ready) writes_out++;
   end
@@ -105,7 +105,8 @@ module cld_rob_formal_tb;
       end
     end
     if (reads_out < Cycles / 20 || writes_out < Cycles / 40) begin
-      $error("cld_rob_formal_tb: only %0d R entries and %0d B responses left", reads_out, writes_out);
+      $error("cld_rob_formal_tb: only %0d R entries and %0d B responses left", reads_out,
+             writes_out);
     end
     $display("cld_rob_formal_tb: %0d R entries, %0d B responses, PASS", reads_out, writes_out);
     $finish;

@@ -108,87 +108,87 @@ module cld_mesh_formal
     logic [PayloadWidth-1:0] payload;
   } narrow_flit_t;
 
-  narrow_flit_t    [    Nodes-1:0]                              local_in_flit;
-  cld_credit_t     [    Nodes-1:0]                              local_in_credit;
-  narrow_flit_t    [    Nodes-1:0]                              local_out_flit;
-  cld_credit_t     [    Nodes-1:0]                              local_out_credit;
-  narrow_flit_t    [   NumAps-1:0]                              ap_in_flit;
-  cld_credit_t     [   NumAps-1:0]                              ap_in_credit;
-  narrow_flit_t    [   NumAps-1:0]                              ap_out_flit;
-  cld_credit_t     [   NumAps-1:0]                              ap_out_credit;
-  cld_cfgbus_req_t                                              cfg_req;
+  narrow_flit_t [Nodes-1:0] local_in_flit;
+  cld_credit_t [Nodes-1:0] local_in_credit;
+  narrow_flit_t [Nodes-1:0] local_out_flit;
+  cld_credit_t [Nodes-1:0] local_out_credit;
+  narrow_flit_t [NumAps-1:0] ap_in_flit;
+  cld_credit_t [NumAps-1:0] ap_in_credit;
+  narrow_flit_t [NumAps-1:0] ap_out_flit;
+  cld_credit_t [NumAps-1:0] ap_out_credit;
+  cld_cfgbus_req_t cfg_req;
   // verilator lint_off UNUSEDSIGNAL
-  cld_cfgbus_rsp_t [    Nodes-1:0]                              cfg_rsp;
-  logic            [    Nodes-1:0][MaxNodes-1:0]                dest_valid;
-  logic            [    Nodes-1:0]                              idle;
-  cld_route_err_t  [    Nodes-1:0]                              route_err;
+  cld_cfgbus_rsp_t [Nodes-1:0] cfg_rsp;
+  logic [Nodes-1:0][MaxNodes-1:0] dest_valid;
+  logic [Nodes-1:0] idle;
+  cld_route_err_t [Nodes-1:0] route_err;
   // verilator lint_on UNUSEDSIGNAL
 
   // Endpoint view of the mesh ports
-  narrow_flit_t    [Endpoints-1:0]                              src_flit;
-  cld_credit_t     [Endpoints-1:0]                              src_credit;
-  cld_credit_t     [Endpoints-1:0]                              sink_credit;
+  narrow_flit_t [Endpoints-1:0] src_flit;
+  cld_credit_t [Endpoints-1:0] src_credit;
+  cld_credit_t [Endpoints-1:0] sink_credit;
 
   // Router outputs, read from inside the mesh
-  narrow_flit_t    [    Nodes-1:0][NumPorts-1:0]                out_flit;
-  cld_credit_t     [    Nodes-1:0][NumPorts-1:0]                out_credit;
-  tag_t            [    Nodes-1:0][NumPorts-1:0]                out_tag;
-  tag_t            [Endpoints-1:0]                              src_tag;
-  narrow_flit_t    [Endpoints-1:0]                              sink_flit;
-  tag_t            [Endpoints-1:0]                              sink_tag;
+  narrow_flit_t [Nodes-1:0][NumPorts-1:0] out_flit;
+  cld_credit_t [Nodes-1:0][NumPorts-1:0] out_credit;
+  tag_t [Nodes-1:0][NumPorts-1:0] out_tag;
+  tag_t [Endpoints-1:0] src_tag;
+  narrow_flit_t [Endpoints-1:0] sink_flit;
+  tag_t [Endpoints-1:0] sink_tag;
 
   // Source state per endpoint and VC
-  logic            [Endpoints-1:0][  NumVcs-1:0][CreditWidth-1:0] src_credit_q;
-  logic            [Endpoints-1:0][  NumVcs-1:0]                src_open_q;
-  logic            [Endpoints-1:0][  NumVcs-1:0][   SeqWidth-1:0] src_seq_q;
-  logic            [Endpoints-1:0][  NumVcs-1:0]                src_mark_q;
-  logic            [Endpoints-1:0][  NumVcs-1:0][EndpointIndexWidth-1:0] src_dst_q;
-  logic            [Endpoints-1:0]                              mark_pick;
+  logic [Endpoints-1:0][NumVcs-1:0][CreditWidth-1:0] src_credit_q;
+  logic [Endpoints-1:0][NumVcs-1:0] src_open_q;
+  logic [Endpoints-1:0][NumVcs-1:0][SeqWidth-1:0] src_seq_q;
+  logic [Endpoints-1:0][NumVcs-1:0] src_mark_q;
+  logic [Endpoints-1:0][NumVcs-1:0][EndpointIndexWidth-1:0] src_dst_q;
+  logic [Endpoints-1:0] mark_pick;
 
   // Link state per router output and VC
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] link_level_q;
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0]    link_open_q;
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0][EndpointIndexWidth-1:0] link_src_q;
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0][SeqWidth-1:0] link_seq_q;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] link_level_q;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0] link_open_q;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0][EndpointIndexWidth-1:0] link_src_q;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0][SeqWidth-1:0] link_seq_q;
 
   // Tracked packet
-  logic                                                         mark_taken_q;
-  logic            [EndpointIndexWidth-1:0]                     mark_dst_q;
-  cld_vc_t                                                      mark_vc_q;
-  cld_vc_t                                                      mark_hop_vc_q;
-  logic            [   SeqWidth-1:0]                            mark_in_q;
-  logic            [   SeqWidth-1:0]                            mark_out_q;
-  logic                                                         mark_closed_q;
-  logic                                                         mark_done_q;
+  logic mark_taken_q;
+  logic [EndpointIndexWidth-1:0] mark_dst_q;
+  cld_vc_t mark_vc_q;
+  cld_vc_t mark_hop_vc_q;
+  logic [SeqWidth-1:0] mark_in_q;
+  logic [SeqWidth-1:0] mark_out_q;
+  logic mark_closed_q;
+  logic mark_done_q;
 
   // Totals and time
-  logic            [ CountWidth-1:0]                            inflight_q;
-  logic            [ CycleWidth-1:0]                            cycle_q;
-  logic            [ CountWidth-1:0]                            heads_q;
-  logic            [ CountWidth-1:0]                            heads_next;
-  logic            [   CountWidth:0]                            inflight_next;
-  logic                                                         injecting;
-  logic            [Endpoints-1:0]                              head_allowed;
-  logic                                                         loaded;
-  logic                                                         adaptive;
-  logic                                                         endless;
-  logic                                                         adaptive_q;
-  logic                                                         sinks_ready;
-  logic                                                         ready_since_stop_q;
+  logic [CountWidth-1:0] inflight_q;
+  logic [CycleWidth-1:0] cycle_q;
+  logic [CountWidth-1:0] heads_q;
+  logic [CountWidth-1:0] heads_next;
+  logic [CountWidth:0] inflight_next;
+  logic injecting;
+  logic [Endpoints-1:0] head_allowed;
+  logic loaded;
+  logic adaptive;
+  logic endless;
+  logic adaptive_q;
+  logic sinks_ready;
+  logic ready_since_stop_q;
 
   // Checks
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0]    overflow;
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0]    spare_credit;
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0]    interleave;
-  logic            [    Nodes-1:0][NumPorts-1:0][NumVcs-1:0]    misorder;
-  logic            [    Nodes-1:0][NumPorts-1:0]                wrong_port;
-  logic            [    Nodes-1:0][NumPorts-1:0]                wrong_vc;
-  logic            [Endpoints-1:0]                              src_spare;
-  logic            [Endpoints-1:0]                              misdelivered;
-  logic                                                         mark_lost;
-  logic                                                         mark_extra;
-  logic                                                         created;
-  logic                                                         undelivered;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0] overflow;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0] spare_credit;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0] interleave;
+  logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0] misorder;
+  logic [Nodes-1:0][NumPorts-1:0] wrong_port;
+  logic [Nodes-1:0][NumPorts-1:0] wrong_vc;
+  logic [Endpoints-1:0] src_spare;
+  logic [Endpoints-1:0] misdelivered;
+  logic mark_lost;
+  logic mark_extra;
+  logic created;
+  logic undelivered;
 
   // Connect endpoints to the mesh ports
   always_comb begin
@@ -257,12 +257,12 @@ module cld_mesh_formal
   // Shape legal flits from the free choices
   always_comb begin
     for (int e = 0; e < Endpoints; e++) begin
-      tag_t                          tag;
-      cld_vc_t                       vc;
-      logic                          send;
-      logic                          head;
-      logic                          last;
-      logic [EndpointIndexWidth-1:0] dst;
+      tag_t                             tag;
+      cld_vc_t                          vc;
+      logic                             send;
+      logic                             head;
+      logic                             last;
+      logic    [EndpointIndexWidth-1:0] dst;
 
       vc   = send_vc_i[e];
       send = send_i[e];
@@ -278,7 +278,7 @@ module cld_mesh_formal
       end
 
       head = !src_open_q[e][vc];
-      dst  = head ? send_dst_i[e] : src_dst_q[e][vc];
+      dst = head ? send_dst_i[e] : src_dst_q[e][vc];
       last = src_seq_q[e][vc] == SeqWidth'(MAX_FLITS - 1);
 
       tag.mark = head ? mark_pick[e] : src_mark_q[e][vc];
@@ -347,13 +347,15 @@ module cld_mesh_formal
       (* keep *) cld_table_entry_t [NumDirs-1:0][MaxNodes-1:0] copy_image;
 
       always_comb begin
+        int other;
         table_image = '0;
         copy_image  = '0;
         for (int d = 0; d < Nodes; d++) begin
           table_image[d] = table_entry(adaptive, n, d);
           for (int dir = 0; dir < NumDirs; dir++) begin
-            if (neighbour(MeshCfg, n, dir) >= 0 && node_live(MeshCfg, neighbour(MeshCfg, n, dir))) begin
-              copy_image[dir][d] = table_entry(adaptive, neighbour(MeshCfg, n, dir), d);
+            other = neighbour(MeshCfg, n, dir);
+            if (other >= 0 && node_live(MeshCfg, other)) begin
+              copy_image[dir][d] = table_entry(adaptive, other, d);
             end
           end
         end
@@ -555,8 +557,7 @@ module cld_mesh_formal
       heads_next    = heads_next + CountWidth'(src_flit[e].valid && src_flit[e].head);
     end
     for (int e = 0; e < Endpoints; e++) begin
-      inflight_next = inflight_next -
-          (CountWidth + 1)'(sink_flit[e].valid);
+      inflight_next = inflight_next - (CountWidth + 1)'(sink_flit[e].valid);
     end
   end
 

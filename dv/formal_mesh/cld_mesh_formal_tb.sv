@@ -68,7 +68,7 @@ module cld_mesh_formal_tb;
   );
 
   // Count delivered flits
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     for (int n = 0; n < 9; n++) begin
       if (rst_n[0] && u_free.local_out_flit[n].valid) delivered[0]++;
       if (rst_n[1] && u_bound.local_out_flit[n].valid) delivered[1]++;
@@ -137,8 +137,9 @@ module cld_mesh_formal_tb;
         restart(1, !adaptive[1]);
       end
       if (c % 5000 == 0) begin
-        $display("cld_mesh_formal_tb: cycle %0d, %0d flits delivered in the free run, %0d in %0d episodes",
-                 c, delivered[0], delivered[1], episodes);
+        $display(
+            "cld_mesh_formal_tb: cycle %0d, %0d flits delivered in the free run, %0d in %0d episodes",
+            c, delivered[0], delivered[1], episodes);
       end
     end
     if (delivered[0] < Cycles / 4 || delivered[1] < episodes) begin
