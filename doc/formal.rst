@@ -304,6 +304,9 @@ Not covered
 
 - Routes beyond the first hop, the delivery bound and a crossing under
   contention are not proved, as described above.
+- A credit counting fault or a lost body flit cannot show within six steps,
+  and the two deliberate test bugs of that kind were not caught (see the
+  table of deliberate test bugs below).
 - ``wrong_vc`` is checked for the marked packet only, because the harness
   does not see which input VC a flit left by. The router proof checks every
   flit.
@@ -434,10 +437,14 @@ caught. It names the assertion by its source line.
      - Result
    * - ``credit_kept.patch``
      - The VC allocator does not decrement a credit when a flit leaves.
-     - FAULT1
+     - Not caught. A fifth flit sent on one output VC while the receiver
+       still holds four, which the bug lets through, reaches a link in
+       about step 8, past the depth. Credit counts are proved on one router by the router proof.
    * - ``body_lost.patch``
      - The crossbar output drops body flits between head and tail.
-     - FAULT2
+     - Not caught. The first dropped flit would leave the first router in
+       step 5, and the flit after it, which shows the gap, in step 6, one
+       step past the depth.
    * - ``escape_turned.patch``
      - A request head from a local or access-point port takes the escape
        port opposite to its table entry.
