@@ -278,16 +278,18 @@ where it took 12.5 minutes of wall time. The Verilator build of the mesh
 harness took 22 minutes of wall time on the same machine, almost all in the
 C++ compiler, and the 20,000-cycle run took 56 seconds.
 
-Depth 6 reaches the first hop only. A head sent in the cycle after reset is
-on the first router's output link in step 4, so the link checks see the
-first two flits of each packet leave the routers they entered by, and the
-escape ports of the first hop. Step 7 did not finish within three minutes.
+Steps are counted from 0, the reset step, so depth 6 checks steps 0 to 5,
+and that reaches the first hop only. A head sent in step 1 is on the first
+router's output link in step 4, so the link checks see the first two flits
+of each packet leave the router they entered by, and the escape ports of the
+first hop. In a trial with two packets and ready sinks, step 6 did not finish
+within three minutes.
 A packet crossing the mesh around the region (four hops, 3h+4 = 16 cycles for
 a head at zero load, and about 28 cycles with a second five-flit packet on
 its path) needs a depth near 30, which this bounded proof does not reach.
 The delivery bound (``undelivered``) is therefore checked only in the
-Verilator run, and the longer routes are covered by the router proof hop by
-hop and by the Verilator run.
+Verilator run. A single router on any route is covered by the router proof,
+which takes free routes, and the end-to-end routes by the Verilator run.
 
 The Verilator run ``cld_mesh_formal_tb`` (listed in ``sim.txt``) has two
 harnesses. One sends free traffic for 20,000 cycles, with escape-only tables
@@ -387,11 +389,12 @@ Results
 The run took 19 seconds of processor time and 54 seconds of wall time on the
 same loaded machine, measured the same way.
 
+Steps are counted from 0, the reset step, so depth 9 checks steps 0 to 8.
 The first R entry of a chunk answered by the network can appear in step 7
 (reservation in step 1, head and data flits in steps 2 and 3). A chunk
 answered locally can reach R in step 5, so depth 9 covers two chunks of one
 ID leaving in order, one of them local, and a write burst answered by the
-network. Step 10 did not finish within ten minutes.
+network. Step 9 did not finish within three minutes.
 
 The Verilator run ``cld_rob_formal_tb`` drives the same harness with random
 choices for 50,000 cycles and checks the vectors with the concurrent
