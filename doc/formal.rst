@@ -451,7 +451,7 @@ caught. It names the assertion by its source line.
    * - ``escape_turned.patch``
      - A request head from a local or access-point port takes the escape
        port opposite to its table entry.
-     - FAULT3
+     - Caught in step 5 by ``wrong_port``
    * - ``slot_dropped.patch``
      - A read reservation does not mark its slot busy.
      - Caught in step 3 by ``slot_reused``
