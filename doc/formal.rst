@@ -275,8 +275,9 @@ which elaborates and folds the eight routers, took about 5 minutes and the
 solver 25 seconds. It was measured by running ``sby`` on the file as the
 formal runner does, on a shared machine with a load of about 24 on 8 cores,
 where it took 12.5 minutes of wall time. The Verilator build of the mesh
-harness took 22 minutes of wall time on the same machine, almost all in the
-C++ compiler, and the 20,000-cycle run took 56 seconds.
+harness took 22 minutes of wall time there with one build job and 8.3
+minutes with two, almost all in the C++ compiler, and the 20,000-cycle run
+took 56 seconds.
 
 Steps are counted from 0, the reset step, so depth 6 checks steps 0 to 5,
 and that reaches the first hop only. A head sent in step 1 is on the first
