@@ -1,0 +1,34 @@
+[options]
+mode bmc
+depth 6
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_mesh.sv cld_mesh_formal_tables_pkg.sv cld_mesh_formal.sv --top cld_mesh_formal
+hierarchy -top cld_mesh_formal
+
+# Replace the tables by the contents the configuration block loads
+script tables.ys
+prep -top cld_mesh_formal
+flatten
+async2sync
+
+# Start unreset data registers at zero
+setundef -zero -init
+opt -fast
+
+[files]
+rtl/common/cld_pkg.sv
+rtl/common/cld_fifo.sv
+rtl/router/cld_arb_bank.sv
+rtl/router/cld_input_unit.sv
+rtl/router/cld_route.sv
+rtl/router/cld_vc_alloc.sv
+rtl/router/cld_sw_alloc_xbar.sv
+rtl/router/cld_router.sv
+rtl/router/cld_mesh.sv
+dv/formal_mesh/cld_mesh_formal_tables_pkg.sv
+dv/formal_mesh/cld_mesh_formal.sv
+dv/formal_mesh/tables.ys
