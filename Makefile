@@ -14,7 +14,7 @@ ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 TESTBENCHES ?= $(filter $(LARGE_BENCHES),$(ALL_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
-.PHONY: all lint test elab coverage measure mutants formal model synth place clean
+.PHONY: all lint test elab coverage measure mutants formal model synth synth-block tops place pnr clean
 
 all: lint test elab
 
@@ -68,10 +68,15 @@ model:
 	@command -v rumur >/dev/null || { echo "rumur not found: apt-get install rumur"; exit 1; }
 	BUILD_ROOT=$(BUILD) dv/murphi/run.sh
 
-# Synthesize one block with the OpenROAD flow on ASAP7 and time it at the slow corner
-# (cld_router, cld_ni_axi_init, cld_ni_axi_targ, cld_region_wrap, cld_ni_stream,
-# cld_region_wrap_stream, cld_cfg or a wrapper in syn/)
+# Synthesize every block of both builds at full size with the OpenROAD flow on ASAP7,
+# one at a time, time each at the slow corner, and check that the two tops hold no
+# logic between their blocks. SYNTH_DESIGN=name takes one block (a wrapper in syn/ too).
+SYNTH_BLOCKS = cld_cfg cld_ni_axi_targ cld_ni_stream cld_ni_axi_init cld_router \
+  cld_syn_region_wrap_west cld_region_wrap cld_syn_region_wrap_stream_west cld_region_wrap_stream
+TOP_BLOCKS = cld_router cld_cfg cld_ni_axi_init cld_ni_axi_targ cld_region_wrap cld_ni_stream \
+  cld_region_wrap_stream cld_rst_sync
 SYNTH_DESIGN ?= cld_router
+SYNTH_LIST = $(if $(filter command line environment,$(origin SYNTH_DESIGN)),$(SYNTH_DESIGN),$(SYNTH_BLOCKS))
 SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)
 SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/$(SYNTH_DESIGN)/base
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -80,11 +85,36 @@ STA_ENV = CLD_ROOT=$(CURDIR) CLD_TOP=$(SYNTH_DESIGN) \
   CLD_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@status=0; $(MAKE) --no-print-directory -k tops || status=1; \
+	for design in $(SYNTH_LIST); do \
+	  echo "[synth] $$design"; \
+	  $(MAKE) --no-print-directory synth-block SYNTH_DESIGN=$$design || status=1; \
+	done; \
+	echo "[synth] summary"; \
+	for design in $(SYNTH_LIST); do \
+	  report=$(BUILD)/synth/$$design/timing_wc.rpt; \
+	  if [ -f $$report ]; then sed -n "s/^\(worst\|cells\)/$$design \1/p" $$report; \
+	  else echo "$$design no timing report"; status=1; fi; \
+	done; \
+	exit $$status
+
+synth-block:
 	@mkdir -p $(SYNTH_WORK)
 	$(ORFS) synth
 	set -o pipefail; CLD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v $(STA_ENV) \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_wc.rpt
-	@grep -E "^(wns|tns|worst|cells)" $(SYNTH_WORK)/timing_wc.rpt
+
+# Check that the build tops hold nothing but blocks, wires and constants
+tops: $(addprefix tops-,$(BUILDS))
+
+tops-%:
+	@mkdir -p $(BUILD)/tops
+	@echo "[tops] yosys read_slang rtl/$*.f"
+	@yosys -q -l $(BUILD)/tops/$*.log -c syn/tops.tcl -- rtl/$*.f $* $(TOP_BLOCKS) >/dev/null 2>&1 || { \
+	  echo "[tops] $* holds logic between its blocks (cells per module):"; \
+	  sed -n '/^tops: modules/,$$p' $(BUILD)/tops/$*.log | grep -o '^[^ ]*/' | sort | uniq -c; \
+	  exit 1; }
+	@echo "[tops] $* holds no logic between its blocks"
 
 # Place one block and time it at the slow corner with estimated wire parasitics
 place:
@@ -94,6 +124,19 @@ place:
 	set -o pipefail; CLD_ODB=$(SYNTH_RESULTS)/3_place.odb CLD_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
 	  $(STA_ENV) openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_WORK)/timing_place_wc.rpt
 	@grep -E "^(wns|tns|worst|cells)" $(SYNTH_WORK)/timing_place_wc.rpt
+
+# Take one unit through the OpenROAD flow to detailed routing (PNR_UNIT, a folder of
+# syn/pnr) and check its routed reports at both corners
+PNR_UNIT ?= cld_cfg
+PNR_JOBS ?= 3
+PNR_WORK = $(CURDIR)/$(BUILD)/pnr/$(PNR_UNIT)
+PNR_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(PNR_UNIT)/config.mk \
+  CLD_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_JOBS)
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f syn/pnr/$(PNR_UNIT)/config.mk || { echo "no layout set-up syn/pnr/$(PNR_UNIT)"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(PNR_ORFS) route
 
 # Prove the router properties with SymbiYosys and run the same harness in Verilator
 formal:

@@ -62,3 +62,95 @@ module cld_syn_router_narrow
   );
 
 endmodule
+
+// Region wrapper of the west region
+module cld_syn_region_wrap_west
+  import cld_pkg::*;
+#(
+    localparam int unsigned Region = 1,
+    localparam int unsigned NumAps = num_aps(CldDefaultCfg, Region),
+    localparam int unsigned NumAxiPorts = CldDefaultCfg.regions[Region].num_ports
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  cld_flit_t   [NumAps-1:0] ap_flit_i,
+    output cld_credit_t [NumAps-1:0] ap_credit_o,
+    output cld_flit_t   [NumAps-1:0] ap_flit_o,
+    input  cld_credit_t [NumAps-1:0] ap_credit_i,
+
+    output cld_region_req_t [NumAxiPorts-1:0] axi_req_o,
+    input  cld_region_rsp_t [NumAxiPorts-1:0] axi_rsp_i,
+
+    output logic [NumAps-1:0] idle_o
+);
+
+  cld_region_wrap #(
+      .CFG   (CldDefaultCfg),
+      .REGION(Region)
+  ) u_wrap (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ap_flit_i  (ap_flit_i),
+      .ap_credit_o(ap_credit_o),
+      .ap_flit_o  (ap_flit_o),
+      .ap_credit_i(ap_credit_i),
+      .axi_req_o  (axi_req_o),
+      .axi_rsp_i  (axi_rsp_i),
+      .idle_o     (idle_o)
+  );
+
+endmodule
+
+// Region stream wrapper of the west region
+module cld_syn_region_wrap_stream_west
+  import cld_pkg::*;
+#(
+    localparam int unsigned Region = 1,
+    localparam int unsigned NumAps = num_aps(CldDefaultCfg, Region)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  cld_flit_t   [NumAps-1:0] ap_flit_i,
+    output cld_credit_t [NumAps-1:0] ap_credit_o,
+    output cld_flit_t   [NumAps-1:0] ap_flit_o,
+    input  cld_credit_t [NumAps-1:0] ap_credit_i,
+
+    input  cld_ap_axis_t    [NumAps-1:0] ap_tx_i,
+    output cld_axis_ready_t [NumAps-1:0] ap_tx_ready_o,
+    output cld_ap_axis_t    [NumAps-1:0] ap_rx_o,
+    input  cld_axis_ready_t [NumAps-1:0] ap_rx_ready_i,
+
+    input logic [NumAps-1:0][MaxNodes-1:0] dest_valid_i,
+
+    input  cld_cfgbus_req_t              cfg_req_i,
+    output cld_cfgbus_rsp_t [NumAps-1:0] cfg_rsp_o,
+    output logic            [NumAps-1:0] idle_o,
+    output cld_unroute_t    [NumAps-1:0] unroute_o,
+    output logic            [NumAps-1:0] irq_o
+);
+
+  cld_region_wrap_stream #(
+      .CFG   (CldDefaultCfg),
+      .REGION(Region)
+  ) u_wrap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ap_flit_i    (ap_flit_i),
+      .ap_credit_o  (ap_credit_o),
+      .ap_flit_o    (ap_flit_o),
+      .ap_credit_i  (ap_credit_i),
+      .ap_tx_i      (ap_tx_i),
+      .ap_tx_ready_o(ap_tx_ready_o),
+      .ap_rx_o      (ap_rx_o),
+      .ap_rx_ready_i(ap_rx_ready_i),
+      .dest_valid_i (dest_valid_i),
+      .cfg_req_i    (cfg_req_i),
+      .cfg_rsp_o    (cfg_rsp_o),
+      .idle_o       (idle_o),
+      .unroute_o    (unroute_o),
+      .irq_o        (irq_o)
+  );
+
+endmodule

@@ -78,6 +78,7 @@ report_wns
 report_tns
 
 # Summarize the worst path of each clock
+set negative_clocks 0
 foreach clock [all_clocks] {
   set name [get_name $clock]
   set paths [find_timing_paths -path_delay max -group_path_count 1 -path_group $name]
@@ -87,6 +88,9 @@ foreach clock [all_clocks] {
   foreach path $paths {
     puts [format "worst %s slack %.0f ps from %s to %s" $name [get_property $path slack] \
       [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    if {[get_property $path slack] < 0} {
+      incr negative_clocks
+    }
   }
 }
 
@@ -111,8 +115,13 @@ foreach cell [get_cells -hierarchical *] {
 }
 puts [format "cells %d area %.0f um2" $cells $area]
 
-# Fail on constraint errors
+# Fail on constraint errors and negative slack
 if {$constraint_errors > 0} {
   puts "sta: $constraint_errors constraint errors"
+}
+if {$negative_clocks > 0} {
+  puts "sta: negative setup slack on $negative_clocks clocks"
+}
+if {$constraint_errors > 0 || $negative_clocks > 0} {
   exit 1
 }

@@ -1,0 +1,45 @@
+# Port budgets of a Caldera-NoC block (ASAP7 times in ps)
+
+# A mesh link is wire only from the neighbour's output register, and the register and wire
+# together take at most this share of the cycle. An output leaves the same share.
+set link_fraction 0.15
+
+# The local link also carries the route table read that the router does before its input register
+set short_link_fraction 0.30
+
+# A tile, region or host port passes through the other side's port logic after its register
+set interface_fraction 0.30
+
+# The earliest change is a fast-corner clock-to-output delay with no wire
+set earliest_input 40
+
+# The next register's hold time is taken as zero
+set earliest_output 0
+
+proc cld_input_delays {clock period fraction ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_input_delay -max [expr {$period * $fraction}] -clock $clock $ports
+  set_input_delay -min $::earliest_input -clock $clock $ports
+}
+
+proc cld_output_delays {clock period fraction ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_output_delay -max [expr {$period * $fraction}] -clock $clock $ports
+  set_output_delay -min $::earliest_output -clock $clock $ports
+}
+
+# Time the crossings of two asynchronous clocks
+# Every crossing passes through a Gray-pointer FIFO or a two-flop synchronizer. Each path
+# from one clock to the other, the Gray pointers included, is held to one period of the
+# receiving clock without clock latency, so the skew between pointer bits is bounded by the
+# layout. Hold is not checked across, because the clocks have no phase relation.
+proc cld_clock_crossings {clock_a period_a clock_b period_b} {
+  set_max_delay -ignore_clock_latency -from [get_clocks $clock_a] -to [get_clocks $clock_b] $period_b
+  set_max_delay -ignore_clock_latency -from [get_clocks $clock_b] -to [get_clocks $clock_a] $period_a
+  set_false_path -hold -from [get_clocks $clock_a] -to [get_clocks $clock_b]
+  set_false_path -hold -from [get_clocks $clock_b] -to [get_clocks $clock_a]
+}
