@@ -34,5 +34,6 @@ rtl/ni/cld_axi_mux.sv
 rtl/ni/cld_ni_axi_targ.sv
 rtl/ni/cld_region_wrap.sv
 rtl/cfg/cld_cfg.sv
+rtl/top/cld_node_status.sv
 rtl/top/cld_noc_core.sv
 rtl/top/cld_noc_mem.sv

@@ -20,5 +20,6 @@ rtl/ni/cld_ni_stream_tile.sv
 rtl/ni/cld_ni_stream.sv
 rtl/ni/cld_region_wrap_stream.sv
 rtl/cfg/cld_cfg.sv
+rtl/top/cld_node_status.sv
 rtl/top/cld_noc_core.sv
 rtl/top/cld_noc_stream.sv

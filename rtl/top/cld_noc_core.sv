@@ -95,39 +95,29 @@ module cld_noc_core
   end
 
   // Combine the endpoints of each node
-  // At most one endpoint answers a node access, so the responses are ORed. Unroutable
-  // reports are taken tile first, then access points in index order. Any further report in
-  // the same cycle is passed on as a flag, so the log still sets its overflow bit.
   for (genvar node = 0; node < Nodes; node++) begin : g_node
     localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
 
-    cld_cfgbus_rsp_t ap_rsp;
-    cld_unroute_t    ap_report;
-    logic            ap_multiple;
-
-    always_comb begin
-      ap_rsp = '0;
-      ap_report = '0;
-      ap_multiple = 1'b0;
-      for (int ap = 0; ap < NumAps; ap++) begin
-        if (ApMask[ap]) begin
-          ap_rsp = ap_rsp | ap_cfg_rsp_i[ap];
-          if (ap_unroute_i[ap].valid) begin
-            ap_multiple = ap_multiple | ap_report.valid;
-            if (!ap_report.valid) begin
-              ap_report = ap_unroute_i[ap];
-            end
-          end
-        end
-      end
-    end
-
-    assign node_cfg_rsp[node] = router_cfg_rsp[node] | ni_cfg_rsp_i[node] | ap_rsp;
-    assign node_idle[node] = router_idle[node] & ni_idle_i[node]
-        & (&(ap_idle_i | ~ApMask[NumAps-1:0]));
-    assign node_unroute[node] = ni_unroute_i[node].valid ? ni_unroute_i[node] : ap_report;
-    assign node_unroute_multiple[node] = ap_multiple | (ni_unroute_i[node].valid & ap_report.valid);
-    assign node_irq[node] = ni_irq_i[node] | (|(ap_irq_i & ApMask[NumAps-1:0]));
+    cld_node_status #(
+        .NUM_APS(NumAps)
+    ) u_status (
+        .ap_mask_i         (ApMask[NumAps-1:0]),
+        .router_cfg_rsp_i  (router_cfg_rsp[node]),
+        .router_idle_i     (router_idle[node]),
+        .ni_cfg_rsp_i      (ni_cfg_rsp_i[node]),
+        .ni_idle_i         (ni_idle_i[node]),
+        .ni_unroute_i      (ni_unroute_i[node]),
+        .ni_irq_i          (ni_irq_i[node]),
+        .ap_cfg_rsp_i      (ap_cfg_rsp_i),
+        .ap_idle_i         (ap_idle_i),
+        .ap_unroute_i      (ap_unroute_i),
+        .ap_irq_i          (ap_irq_i),
+        .cfg_rsp_o         (node_cfg_rsp[node]),
+        .idle_o            (node_idle[node]),
+        .unroute_o         (node_unroute[node]),
+        .unroute_multiple_o(node_unroute_multiple[node]),
+        .irq_o             (node_irq[node])
+    );
   end
 
   // Configuration block
