@@ -14,7 +14,7 @@ ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 TESTBENCHES ?= $(filter $(LARGE_BENCHES),$(ALL_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
-.PHONY: all lint test elab coverage measure mutants formal model synth synth-block tops place pnr clean
+.PHONY: all lint test elab coverage measure mutants formal model synth synth-block tops place pnr gate clean
 
 all: lint test elab
 
@@ -71,10 +71,10 @@ model:
 # Synthesize every block of both builds at full size with the OpenROAD flow on ASAP7,
 # one at a time, time each at the slow corner, and check that the two tops hold no
 # logic between their blocks. SYNTH_DESIGN=name takes one block (a wrapper in syn/ too).
-SYNTH_BLOCKS = cld_cfg cld_ni_axi_targ cld_ni_stream cld_ni_axi_init cld_router \
+SYNTH_BLOCKS = cld_cfg cld_node_status cld_ni_axi_targ cld_ni_stream cld_ni_axi_init cld_router \
   cld_syn_region_wrap_west cld_region_wrap cld_syn_region_wrap_stream_west cld_region_wrap_stream
 TOP_BLOCKS = cld_router cld_cfg cld_ni_axi_init cld_ni_axi_targ cld_region_wrap cld_ni_stream \
-  cld_region_wrap_stream cld_rst_sync
+  cld_region_wrap_stream cld_node_status cld_rst_sync
 SYNTH_DESIGN ?= cld_router
 SYNTH_LIST = $(if $(filter command line environment,$(origin SYNTH_DESIGN)),$(SYNTH_DESIGN),$(SYNTH_BLOCKS))
 SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)
@@ -137,6 +137,29 @@ pnr:
 	@test -f syn/pnr/$(PNR_UNIT)/config.mk || { echo "no layout set-up syn/pnr/$(PNR_UNIT)"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(PNR_ORFS) route
+	set -o pipefail; $(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	  > $(PNR_WORK)/signoff.log
+	python3 syn/pnr/check_reports.py $(PNR_UNIT) $(PNR_WORK)/signoff.log \
+	  $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log
+
+# Synthesize the smallest memory build (dv/gate) and run its netlist in Icarus from
+# unknown state: control outputs after reset, then a write and read-back through the
+# APB, tile and region ports
+GATE_WORK = $(CURDIR)/$(BUILD)/gate
+GATE_NETLIST = $(GATE_WORK)/results/asap7/cld_gate_mem/base/1_2_yosys.v
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/gate/config.mk \
+	  CLD_ROOT=$(CURDIR) WORK_HOME=$(GATE_WORK) NUM_CORES=$(JOBS) synth
+	@echo "[gate] iverilog $(GATE_NETLIST)"
+	iverilog -g2012 -gno-assertions -o $(GATE_WORK)/cld_gate_tb.vvp -s cld_gate_tb \
+	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
+	  syn/fakeram7_64x256.sv dv/gate/cld_gate_tb.sv
+	@echo "[gate] vvp cld_gate_tb"
+	set -o pipefail; vvp -n $(GATE_WORK)/cld_gate_tb.vvp | tee $(GATE_WORK)/gate.log
+	@grep -q '^PASS gate' $(GATE_WORK)/gate.log
 
 # Prove the router properties with SymbiYosys and run the same harness in Verilator
 formal:

@@ -36,6 +36,7 @@ that issues the chunks to the region's AXI4 ports through the region wrapper.
    verification_stream
    formal
    coverage
+   implementation
    stream
    stream_design
    stream_tile

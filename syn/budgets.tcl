@@ -10,26 +10,49 @@ set short_link_fraction 0.30
 # A tile, region or host port passes through the other side's port logic after its register
 set interface_fraction 0.30
 
+# A port between two units of one router, laid out apart, splits the cycle between them
+set unit_fraction 0.50
+
 # The earliest change is a fast-corner clock-to-output delay with no wire
 set earliest_input 40
 
 # The next register's hold time is taken as zero
 set earliest_output 0
 
+# Take the port delays from the clock at one of the block's own registers
+# The registers on the far side of a port sit on a clock tree like this block's, so a port
+# delay counted from the clock source would leave every input a whole insertion delay early
+# and fail hold by that much. Before the clock tree is built the reference is the ideal edge.
+proc cld_clock_reference {clock} {
+  set pins [all_registers -edge_triggered -clock_pins -clock [get_clocks $clock]]
+  if {[llength $pins] > 0} {
+    set ::cld_reference($clock) [lindex $pins 0]
+  }
+}
+
+proc cld_reference_args {clock} {
+  if {[info exists ::cld_reference($clock)]} {
+    return [list -reference_pin $::cld_reference($clock)]
+  }
+  return {}
+}
+
 proc cld_input_delays {clock period fraction ports} {
   if {[llength $ports] == 0} {
     return
   }
-  set_input_delay -max [expr {$period * $fraction}] -clock $clock $ports
-  set_input_delay -min $::earliest_input -clock $clock $ports
+  set reference [cld_reference_args $clock]
+  set_input_delay -max [expr {$period * $fraction}] -clock $clock {*}$reference $ports
+  set_input_delay -min $::earliest_input -clock $clock {*}$reference $ports
 }
 
 proc cld_output_delays {clock period fraction ports} {
   if {[llength $ports] == 0} {
     return
   }
-  set_output_delay -max [expr {$period * $fraction}] -clock $clock $ports
-  set_output_delay -min $::earliest_output -clock $clock $ports
+  set reference [cld_reference_args $clock]
+  set_output_delay -max [expr {$period * $fraction}] -clock $clock {*}$reference $ports
+  set_output_delay -min $::earliest_output -clock $clock {*}$reference $ports
 }
 
 # Time the crossings of two asynchronous clocks

@@ -7,12 +7,14 @@ source $::env(CLD_ROOT)/syn/budgets.tcl
 
 # Network clock
 create_clock -name clk_noc -period $clk_period [get_ports -quiet {clk_i clk_noc_i}]
+cld_clock_reference clk_noc
 
 # Tile clock of the initiator and stream interfaces
 set tile_clock_port [get_ports -quiet clk_tile_i]
 set has_tile [expr {[llength $tile_clock_port] > 0}]
 if {$has_tile} {
   create_clock -name clk_tile -period $tile_period $tile_clock_port
+  cld_clock_reference clk_tile
   cld_clock_crossings clk_noc $clk_period clk_tile $tile_period
 }
 
@@ -60,6 +62,17 @@ if {$has_tile} {
   cld_output_delays clk_tile $tile_period $interface_fraction $tile_outputs
 }
 
+# Charge the configuration block's node inputs for the status combining on their links
+if {$has_host} {
+  cld_input_delays clk_noc $clk_period $short_link_fraction \
+    [get_ports {cfg_rsp_i* node_idle_i* unroute_i* unroute_multiple_i* node_irq_i*}]
+}
+
+# Give the status combining the part of its link that the configuration block leaves
+if {[llength [get_ports -quiet ap_mask_i*]] > 0} {
+  cld_output_delays clk_noc $clk_period [expr {1.0 - $short_link_fraction}] [all_outputs]
+}
+
 # Charge the router's local input for its short link
 # The five link inputs are packed into one bus, and the local port is its top fifth.
 set link_bits [llength [get_ports -quiet {in_flit_i*}]]
@@ -74,7 +87,7 @@ cld_input_delays clk_noc $clk_period $short_link_fraction $local_inputs
 # Position straps are tied to constants at each instance, so no path starts there.
 # The stream endpoint copies its node strap to the receive TDEST (rx_o), so those
 # outputs are constant too and stay untimed.
-set strap_inputs [get_ports -quiet {node_id_i* port_present_i* port_region_i* endpoint_i*}]
+set strap_inputs [get_ports -quiet {node_id_i* port_present_i* port_region_i* endpoint_i* ap_mask_i*}]
 if {[llength $strap_inputs] > 0} {
   set_false_path -from $strap_inputs
 }

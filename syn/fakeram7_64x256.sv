@@ -24,7 +24,7 @@ module fakeram7_64x256 (
   assert property (@(posedge clk) !$isunknown(ce_in))
   else $error("fakeram7_64x256: unknown chip enable");
 
-  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}))
+  assert property (@(posedge clk) !ce_in || !$isunknown({we_in, addr_in}))
   else $error("fakeram7_64x256: unknown write enable or address");
 
 endmodule

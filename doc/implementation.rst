@@ -1,0 +1,142 @@
+Implementation and sign-off
+===========================
+
+The full-size design is far too large for one synthesis or layout run, so it
+is timed block by block. Every block of both builds is synthesized at full
+size with the OpenROAD flow on ASAP7 and timed at the slow corner, and the two
+build tops are checked to hold nothing but blocks, wires and constants. Every
+register-to-register path of the full design therefore lies inside one block
+or crosses a port whose budget both blocks on it were timed against. Units
+that fit a layout run are then placed and routed and timed at both corners,
+and the smallest configuration of the memory build is synthesized and run as
+a netlist.
+
+Clocks and port budgets
+-----------------------
+
+The network clock runs at 480 MHz (2,083 ps) and the tile clock of the
+initiator and stream interfaces at 600 MHz (1,667 ps). Every port has a
+maximum and a minimum delay. A maximum input delay is the latest the port may
+change after the clock edge, and a maximum output delay is the part of the
+cycle that the receiving side keeps for itself. The budgets are set in
+``syn/budgets.tcl`` and used by every SDC in ``syn/``.
+
+.. list-table:: Port budgets
+   :header-rows: 1
+
+   * - Port
+     - Maximum delay
+     - Minimum delay
+     - Reason
+   * - Mesh link, access-point link, configuration bus, reset
+     - 15% of the period (312 ps)
+     - 40 ps in, 0 ps out
+     - A link is wire only from an output register to an input register
+   * - Local link into a router, node status into ``cld_cfg``
+     - 30% (625 ps)
+     - 40 ps
+     - The router reads its own table for a local packet before its input
+       register, and the node status passes the combining gates of its node
+   * - Output of ``cld_node_status``
+     - 70% (1,458 ps)
+     - 0 ps
+     - The combining must finish within the 30% that ``cld_cfg`` allows
+   * - Tile AXI and AXI-Stream, region AXI, access-point stream, APB
+     - 30% (625 ps network, 500 ps tile)
+     - 40 ps in, 0 ps out
+     - The other side reaches the port through its own port logic
+   * - Between two units of one router (layout runs only)
+     - 50% (1,042 ps)
+     - 40 ps in, 0 ps out
+     - A path that crosses one unit boundary splits the cycle
+
+The minimum input delay is the fast-corner clock-to-output delay of a flop
+with no wire, and the minimum output delay takes the next register's hold
+time as zero. Port delays are counted from the clock at one of the block's
+own registers (``-reference_pin``), because the registers on the far side of
+a port sit on a clock tree like the block's own. Counted from the clock
+source, every input of a routed block would arrive one insertion delay early
+(about 270 ps at the slow corner) and fail hold by that much. Before the
+clock tree is built the reference is the ideal clock edge.
+
+Position straps (``node_id_i``, ``port_present_i``, ``port_region_i``,
+``endpoint_i`` and the access-point mask of ``cld_node_status``) are tied at
+each instance, so paths from them are false. The receive TDEST node bits of
+``cld_ni_stream`` copy the node strap, so they are constant too, and the
+timing run names them instead of timing them.
+
+Clock crossings
+---------------
+
+Every crossing between the two clocks passes through a Gray-pointer FIFO
+(``cld_async_fifo``) or a two-flop synchronizer. Each path from one clock to
+the other, the Gray pointers included, has a maximum delay of one period of
+the receiving clock without clock latency (``set_max_delay
+-ignore_clock_latency``). The skew between the bits of a pointer is therefore
+bounded by the layout, not by review. Hold is not checked across the
+crossing, because the two clocks have no phase relation.
+
+Block synthesis
+---------------
+
+``make synth`` first checks the two build tops (``make tops``). Each build is
+read into Yosys with its hierarchy kept, every timed block is emptied, and the
+run fails if any gate, register or operator is left between the blocks. The
+reset synchronizer of each top is allowed there, because it only drives the
+resets that every block times as an input. The per-node combining of status
+for ``cld_cfg`` sits in ``cld_node_status`` for this reason.
+
+It then synthesizes each block in turn at full size with the default
+configuration and times its netlist at the slow corner without wires. The
+run fails on a missing port delay, an unconstrained endpoint or negative
+slack. ``SYNTH_DESIGN=name`` takes one block. The region wrappers are
+synthesized one module at a time, the center region as ``cld_region_wrap``
+and the west region through ``cld_syn_region_wrap_west`` in ``syn/``, and
+likewise for the stream build.
+
+Layout
+------
+
+``make pnr PNR_UNIT=name`` takes one unit from its own ``config.mk`` and
+``constraint.sdc`` in ``syn/pnr/name`` through the stock flow to detailed
+routing. The routed unit is then extracted with OpenRCX and timed at the
+slow (WC) and fast (BC) corners with the committed constraints, and
+``syn/pnr/check_reports.py`` fails on a missing report or section, an
+unrouted net, a router DRC violation or negative setup or hold slack at
+either corner. A layout run is kept at or below about 40,000 cells, so the
+router is laid out unit by unit.
+
+Gate-level test
+---------------
+
+``make gate`` synthesizes ``dv/gate/cld_gate_mem``, the memory build at the
+smallest configuration that still holds every block: a 2x1 mesh whose east
+cell is a one-cell region, so one router, one initiator interface, one
+region wrapper with one target interface and one AXI port, and the
+configuration block. The capacities are those of the default configuration.
+Every struct field is a port of its own in the wrapper, so the testbench
+needs no package and runs in Icarus on the netlist with the ASAP7 cell
+models.
+
+The netlist starts from unknown state. From the end of reset on, the
+testbench checks in every network cycle that these outputs are known:
+
+.. list-table:: Control outputs checked
+   :header-rows: 1
+
+   * - Port
+     - Outputs
+   * - Tile AXI
+     - AWREADY, WREADY, BVALID, ARREADY, RVALID
+   * - Region AXI
+     - AWVALID, WVALID, BREADY, ARVALID, RREADY
+   * - APB
+     - PREADY, PSLVERR
+   * - Interrupt
+     - ``irq``
+
+The region model drives unknown BID and RID whenever BVALID and RVALID are
+low, so the check also covers BREADY and RREADY with unknown IDs. The test
+then writes and reads back the escape patience register over APB, loads the
+routing-table entry of the only node, and writes one 16-byte beat from the
+tile and reads it back through the region port.
