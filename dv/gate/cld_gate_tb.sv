@@ -122,30 +122,53 @@ module cld_gate_tb;
   // Check the control outputs in every network cycle once reset has ended
   // The region IDs stay unknown while their valid bits are low, so RREADY and BREADY must
   // not depend on them.
+  localparam int NumControls = 13;
+  integer unknown_cycles[NumControls];
+  string control_names[NumControls] = '{
+      "tile_aw_ready",
+      "tile_w_ready",
+      "tile_b_valid",
+      "tile_ar_ready",
+      "tile_r_valid",
+      "region_aw_valid",
+      "region_w_valid",
+      "region_b_ready",
+      "region_ar_valid",
+      "region_r_ready",
+      "apb_pready",
+      "apb_pslverr",
+      "irq"
+  };
+  logic [NumControls-1:0] controls;
+
+  assign controls = {
+    irq,
+    apb_pslverr,
+    apb_pready,
+    region_r_ready,
+    region_ar_valid,
+    region_b_ready,
+    region_w_valid,
+    region_aw_valid,
+    tile_r_valid,
+    tile_ar_ready,
+    tile_b_valid,
+    tile_w_ready,
+    tile_aw_ready
+  };
+
   always @(negedge clk_noc) begin
     if (control_check) begin
-      check_known("tile_aw_ready", tile_aw_ready);
-      check_known("tile_w_ready", tile_w_ready);
-      check_known("tile_b_valid", tile_b_valid);
-      check_known("tile_ar_ready", tile_ar_ready);
-      check_known("tile_r_valid", tile_r_valid);
-      check_known("region_aw_valid", region_aw_valid);
-      check_known("region_w_valid", region_w_valid);
-      check_known("region_b_ready", region_b_ready);
-      check_known("region_ar_valid", region_ar_valid);
-      check_known("region_r_ready", region_r_ready);
-      check_known("apb_pready", apb_pready);
-      check_known("apb_pslverr", apb_pslverr);
-      check_known("irq", irq);
+      for (int index = 0; index < NumControls; index++) begin
+        if (controls[index] !== 1'b0 && controls[index] !== 1'b1) begin
+          if (unknown_cycles[index] == 0) begin
+            $display("[%0t] ERROR %s is unknown after reset", $time, control_names[index]);
+          end
+          unknown_cycles[index] = unknown_cycles[index] + 1;
+        end
+      end
     end
   end
-
-  task automatic check_known(input string name, input logic value);
-    if (value !== 1'b0 && value !== 1'b1) begin
-      if (errors < 20) $display("[%0t] ERROR %s is unknown after reset", $time, name);
-      errors = errors + 1;
-    end
-  endtask
 
   // Region memory of 32-byte words
   logic [255:0] region_memory[0:255];
@@ -341,6 +364,7 @@ module cld_gate_tb;
   initial begin
     errors = 0;
     noc_cycle = 0;
+    for (int index = 0; index < NumControls; index++) unknown_cycles[index] = 0;
     control_check = 1'b0;
     rst_noc_n = 1'b0;
     rst_tile_n = 1'b0;
@@ -359,7 +383,7 @@ module cld_gate_tb;
     repeat (2) @(posedge clk_noc);
     control_check = 1'b1;
     repeat (20) @(posedge clk_noc);
-    $display("[%0t] control outputs checked for 20 cycles after reset, %0d errors", $time, errors);
+    $display("[%0t] control outputs checked for 20 cycles after reset", $time);
 
     // Write and read back a register
     $display("[%0t] APB write and read-back of PATIENCE", $time);
@@ -390,6 +414,15 @@ module cld_gate_tb;
     tile_write(RegionAddress, 128'h0123_4567_89ab_cdef_fedc_ba98_7654_3210);
     $display("[%0t] tile read of %08h", $time, RegionAddress);
     tile_read(RegionAddress, 128'h0123_4567_89ab_cdef_fedc_ba98_7654_3210);
+
+    // Report the unknown control outputs of the whole run
+    for (int index = 0; index < NumControls; index++) begin
+      if (unknown_cycles[index] != 0) begin
+        $display("ERROR %s was unknown in %0d of %0d network cycles after reset",
+                 control_names[index], unknown_cycles[index], noc_cycle - 12);
+        errors = errors + 1;
+      end
+    end
 
     if (errors == 0) begin
       $display("PASS gate (%0d network cycles)", noc_cycle);
