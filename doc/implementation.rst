@@ -106,6 +106,34 @@ unrouted net, a router DRC violation or negative setup or hold slack at
 either corner. A layout run is kept at or below about 40,000 cells, so the
 router is laid out unit by unit.
 
+.. list-table:: Layout set-ups
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells after synthesis
+   * - ``cld_cfg``
+     - Full size, 64 nodes
+     - 5,923
+   * - ``cld_input_unit``
+     - Full flit width
+     - 30,847
+   * - ``cld_vc_alloc``
+     - Five ports
+     - 3,973
+   * - ``cld_sw_alloc_xbar``
+     - Five ports, full flit width
+     - 19,069
+   * - ``cld_route``
+     - Full size (64-entry table and four neighbour copies)
+     - 52,615, over the limit of one run
+
+The units of one router pass requests, grants and buffer fronts within one
+cycle, so their mutual ports are given half a cycle on each side. That split
+leaves nothing for a path that enters and leaves the same unit in one cycle,
+such as the request-to-grant path of ``cld_vc_alloc``, and it must be
+replaced by a split along the stage-1 path before those units can pass.
+
 Gate-level test
 ---------------
 
@@ -140,3 +168,78 @@ low, so the check also covers BREADY and RREADY with unknown IDs. The test
 then writes and reads back the escape patience register over APB, loads the
 routing-table entry of the only node, and writes one 16-byte beat from the
 tile and reads it back through the region port.
+
+Results
+-------
+
+.. list-table:: Block synthesis at the slow corner
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Worst setup slack
+     - Measured by
+   * - ``cld_cfg``
+     - 5,923
+     - 833
+     - +1,107 ps
+     - ``make synth SYNTH_DESIGN=cld_cfg``
+   * - ``cld_node_status``
+     - 129
+     - 12
+     - +203 ps
+     - ``make synth SYNTH_DESIGN=cld_node_status``
+   * - ``cld_ni_axi_targ``
+     - 53,169
+     - 7,142
+     - +869 ps
+     - ``make synth SYNTH_DESIGN=cld_ni_axi_targ``
+   * - ``cld_ni_axi_init``
+     - 158,291
+     - 27,657
+     - +753 ps network, +433 ps tile
+     - ``make synth SYNTH_DESIGN=cld_ni_axi_init``
+   * - ``cld_ni_stream``
+     - 119,431
+     - 22,803
+     - +852 ps network, +844 ps tile
+     - ``make synth SYNTH_DESIGN=cld_ni_stream``
+
+These runs used the budgets above. The router and the four region wrappers
+were not synthesized again with them. The router's ports keep the budgets
+they had (+433 ps with 219,507 cells, ``make synth SYNTH_DESIGN=cld_router``).
+The region wrappers were last timed with 15% on their region and stream ports
+instead of 30%, and ``cld_syn_region_wrap_west`` and
+``cld_syn_region_wrap_stream_west`` have never been run.
+
+The configuration block did not finish a layout run. The first run stopped in
+clock tree synthesis at the resizer's buffer limit, with 2,715 hold buffers
+inserted on inputs that were counted from the clock source. The second run,
+with the port delays taken from a register's clock, was stopped by the
+operating system at 90% of the first detailed-routing pass, in 9 GB, with
+1,304 violations open. The 130 um square die that its 4,836 pins need holds
+the router's memory far above what its 5,923 cells would take. After global
+routing the second run had, with global-route parasitics:
+
+.. list-table:: ``cld_cfg`` after global routing (``make pnr PNR_UNIT=cld_cfg``, stopped in detailed routing)
+   :header-rows: 1
+
+   * - Corner
+     - Worst setup slack
+     - Worst hold slack
+   * - WC
+     - +839 ps
+     - +47 ps
+   * - BC
+     - +1,146 ps
+     - +36 ps
+
+The gate-level netlist has 481,729 cells (73,506 um2, four
+``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
+minutes after a compile of about four. The register write and read-back and
+the tile write and read-back through the region port passed. Region BREADY
+and RREADY were unknown in 117 and 119 of the 121 cycles after reset, because
+the region AXI multiplexer selects them by the unknown BID and RID while
+BVALID and RVALID are low. ``make gate`` therefore fails. Every other checked
+output was known in every cycle. The stream build has no gate-level test.
