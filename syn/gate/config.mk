@@ -14,6 +14,10 @@ export ADDER_MAP_FILE :=
 # Keep each block a module of its own, because a flat run takes far longer
 export SYNTH_HIERARCHICAL = 1
 
+# Map for area, because the speed script takes far longer on this size and the
+# netlist is only simulated
+export ABC_AREA = 1
+
 export VERILOG_DEFINES = -DCLD_ASAP7_MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib

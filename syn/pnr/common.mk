@@ -19,7 +19,5 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Leave a margin at the fast corner, because the routed hold figure falls below the
-# placed estimate
+# Repair hold to 20 ps, to leave room for the routed wires
 export HOLD_SLACK_MARGIN ?= 20
-export SETUP_SLACK_MARGIN ?= 0
