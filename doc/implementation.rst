@@ -235,6 +235,33 @@ routing the second run had, with global-route parasitics:
      - +1,146 ps
      - +36 ps
 
+``cld_vc_alloc`` routed with every net routed and no router DRC violation,
+but it fails setup (``make pnr PNR_UNIT=cld_vc_alloc``). Every worst path
+runs from a request input to a grant output within the cycle, which the
+half-cycle split of its ports leaves no time for, so the figure measures the
+unit split rather than the allocator.
+
+.. list-table:: ``cld_vc_alloc`` routed (``make pnr PNR_UNIT=cld_vc_alloc``)
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+   * - 6,011
+     - 1,241
+     - -492 ps
+     - +42 ps
+     - -222 ps
+     - +36 ps
+     - 0
+
+The input unit and the switch allocator with crossbar were set up but not
+run.
+
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
 minutes after a compile of about four. The register write and read-back and
