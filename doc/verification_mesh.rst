@@ -1315,3 +1315,100 @@ What the monitor shows, rather than a proof of which constraint binds:
   port sending nothing in that cycle;
 - an adaptive VC on a router link is held 12.3 cycles per five-flit packet at
   the knee, a third of it waiting for credits after the tail.
+
+Router experiments
+------------------
+
+The runs below find which constraint limits the saturation throughput. Each
+changes one rule of the router on a modified copy of its RTL, which is a
+deliberate experiment and never ships. The last four break the requirements
+on purpose. Every figure is the ``mesh_default`` measurement
+``saturation_adaptive`` or ``saturation_escape`` of ``make measure``
+(backlogged sources, 5,000 cycles of warm-up and a 20,000-cycle window, seed
+1), run on that copy. An escape-only figure is left out where the change only
+touches adaptive packets, because escape-only tables have empty masks and
+every head then takes escape at once, as on the shipped router.
+
+.. list-table:: Saturation on modified copies of the router (flit/node/cycle)
+   :header-rows: 1
+   :widths: 30 40 10 10
+
+   * - Experiment
+     - What changed
+     - Adaptive
+     - Escape-only
+   * - Shipped router
+     - nothing
+     - 0.150
+     - 0.118
+   * - Patience on router links
+     - Rule 2 of port selection removed, so a head waits for the patience
+       even when no adaptive VC is grantable. Patience 0, 2, 4, 8 and 16.
+     - 0.150, 0.152, 0.153, 0.156, 0.159
+     -
+   * - Escape not sticky
+     - An escape head may take the adaptive VC of a qualifying port at the
+       next router.
+     - deadlock
+     -
+   * - Eight-flit VC buffers
+     - Every VC buffer and credit count holds eight flits.
+     - 0.155
+     - 0.140
+   * - Four-cycle credit loop
+     - The input unit returns a credit in the cycle the flit leaves its
+       buffer, without the register. Not timed.
+     - 0.153
+     - 0.125
+   * - Two adaptive VCs per class
+     - Eight VCs per port. A head may take either adaptive VC, and VC
+       allocation is rewritten as one rotating arbiter per output VC over
+       all input VCs.
+     - 0.168
+     -
+   * - The same VC allocator with one adaptive VC
+     - Control for the row above
+     - 0.145
+     -
+
+With escape not sticky the run stopped about 4,000 cycles into the warm-up,
+when no packet had been delivered for 4,000 cycles and 453 were outstanding.
+Two adaptive VCs per class gain 0.023 over their own control, and no other
+change gains more than 0.006.
+
+The two redesigns that keep the requirements were measured the same way,
+and neither ships.
+
+.. list-table:: Redesign attempts (flit/node/cycle, adaptive tables)
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Attempt
+     - Rule
+     - Saturation
+   * - Port selection by free slots
+     - A head ranks the qualifying ports by the free slots behind them,
+       summed over all six VCs of the output port, instead of by the credits
+       of the adaptive VC alone, which on a router link are always four.
+     - 0.149
+   * - Fall back at once only when every adaptive VC is held
+     - A head takes escape at once only when every considered adaptive VC is
+       held by a packet. When one is free and waiting for its credits, the
+       head waits for the patience (4, and 16).
+     - 0.151, 0.160
+
+Together with the link monitor results above, these runs show that no
+buffer, credit or VC resource that the requirements fix is the binding
+constraint on its own. The limit is the single escape VC per class, which is
+held from head to tail while its packet waits downstream. Near the knee more
+than half of the packets end on it, most of them at the first three routers,
+and on the ring around the center region it is held three to five cycles per
+flit it carries. The load itself also leans on that ring. A calculation of
+link loads over the default topology for uniform traffic among the 56 tiles
+on minimal routes, which is not part of any make target, gives the busiest
+link 4.96 flits per cycle per flit/node/cycle offered when every hop takes
+the lowest-numbered permitted port (a bound of 0.20), 4.25 when traffic is
+split evenly over all shortest paths (0.235), and about 2.9 when it is
+balanced over them as well as possible (0.345). Local adaptive selection
+cannot come close to the balanced split, and the escape routes are bounded at
+0.266 by their busiest link.
