@@ -1409,6 +1409,6 @@ on minimal routes, which is not part of any make target, gives the busiest
 link 4.96 flits per cycle per flit/node/cycle offered when every hop takes
 the lowest-numbered permitted port (a bound of 0.20), 4.25 when traffic is
 split evenly over all shortest paths (0.235), and about 2.9 when it is
-balanced over them as well as possible (0.345). Local adaptive selection
-cannot come close to the balanced split, and the escape routes are bounded at
+balanced over them as well as possible (0.345). The selection rules tried
+here stay far from the balanced split, and the escape routes are bounded at
 0.266 by their busiest link.
