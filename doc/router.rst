@@ -141,6 +141,9 @@ never by its header.
        when the next router is the destination
    * - ``unroutable``
      - The next router has no valid entry for this destination and class
+   * - ``due``
+     - Express schedule stamp: the cycle, counted by the receiving router,
+       in which the head would be in its input register at zero load
 
 The route sideband is only meaningful on head flits. It is ignored on the
 local and access-point input ports, because the router reads its own table for
@@ -168,7 +171,7 @@ Pipeline
      - Switch input register, crossbar selects, lookahead destination,
        port and class
    * - Stage 2
-     - Crossbar, lookahead table read
+     - Crossbar, lookahead table read, express schedule stamp
      - Output register (flit and next-hop route)
    * - Link
      - Wire only
@@ -376,13 +379,43 @@ grantable and has a credit, so a head that waits for a held VC never takes
 the input port from the other VCs. Both stages
 rank requests in this order, with the oldest winning within a rank:
 
-1. express flits, speculative or not;
-2. best-effort flits of a packet that holds its output VC, and flits of a
+1. express flits of a packet that holds its output VC;
+2. express heads, by lateness (8 cycles or more, 4 to 7, less than 4);
+3. best-effort flits of a packet that holds its output VC, and flits of a
    packet being sunk;
-3. speculative best-effort heads.
+4. speculative best-effort heads.
 
 An arbiter's age order is only updated by a grant that is used. Express flits
 therefore win over best-effort flits in every switch cycle.
+
+Express schedule
+----------------
+
+Express heads that meet at a router are served by how late they are against
+their zero-load schedule, so a packet that has lost cycles upstream is not
+made to lose more. Every router counts cycles in an 8-bit counter that is
+cleared by reset. The whole mesh shares one reset, so all counters agree. A
+head that enters on the local port or an access-point port gets ``due`` set to
+the cycle in which it is in the input register. A head sent on a router link
+carries ``due`` plus 3, the cycle in which it reaches the next input register
+at zero load. The addition is made in stage 2 beside the lookahead read.
+
+In stage 1 a waiting express head has the lateness ``now - due`` (modulo 256).
+The head is ranked on one of three levels: 8 cycles or more, 4 to 7, and less
+than 4. The VC arbiters of the
+express output VCs and both switch arbiters serve the highest level first and
+the oldest request within it. Every express packet has the same 12 cycles
+between its zero-load latency and the express bound, so the latest packet is
+the one with the least slack left. Lateness does not change the zero-load
+latency, and best-effort traffic still ranks below every express flit.
+
+Lateness ranks heads only. Every flit of an express packet that already
+holds its output VC ranks above all express heads, so a multi-flit express
+packet finishes before a late head takes its VC.
+
+A head is never ahead of its schedule, so every lateness from 8 to 255 ranks
+on the top level. A head that is 256 cycles late or more wraps, and it ranks
+as on time until it is 8 cycles later again. It is still delivered.
 
 Idle and drain
 --------------
@@ -396,8 +429,8 @@ Reset
 
 Reset clears the control state of the router: the valid, VC, head and tail
 fields of the input and output registers, the crossbar selects, the buffers'
-pointers, the VC states, the credit counters (to 4), the arbiters and the
-tables. The other fields of those registers, the switch input registers and
+pointers, the VC states, the credit counters (to 4), the arbiters, the cycle
+counter of the express schedule and the tables. The other fields of those registers, the switch input registers and
 the VC buffer entries are not reset, because they are read only together with
 a valid bit, a select or a buffer level that is. A router that leaves reset therefore routes nothing until its tables are
 written. The whole mesh shares one reset, and the

@@ -24,6 +24,7 @@ module cld_router_tb;
     longint body_at;
     longint head_in;
     longint head_out;
+    cld_due_t due_in;
     longint tail_in;
     longint tail_out;
     bit sink;
@@ -280,6 +281,7 @@ module cld_router_tb;
     cld_route_t route;
     cld_table_entry_t entry;
     bit response;
+    route = '0;
     response = rsp_class(vc);
     if (dst.node == node_id) begin
       route.unroutable = 1'b0;
@@ -465,6 +467,11 @@ module cld_router_tb;
         expected.adaptive = entry.adaptive;
         expected.escape = cld_port_t'(entry_escape(entry, response));
       end
+
+      // Expect the stamp of a router link advanced by one hop; one from the router's own
+      // counter is not known here
+      if (reads_own_table(packet.in_port)) expected.due = flit.route.due;
+      else expected.due = packet.due_in + cld_due_t'(3);
       if (expected.unroutable ? !flit.route.unroutable : flit.route != expected)
         fail($sformatf(
              "packet %0d to node %0d on port %0d carries route %h, expected %h",
@@ -908,8 +915,14 @@ module cld_router_tb;
 
         // Give router links the upstream route and other ports noise
         if (reads_own_table(p)) flit.route = cld_route_t'(next_random());
-        else if (flit.head) flit.route = upstream_route(packets[id].dst, packets[id].vc);
-        else flit.route = cld_route_t'(next_random());
+        else if (flit.head) begin
+          // Spread the express stamps so that heads meet at every lateness level
+          flit.route = upstream_route(packets[id].dst, packets[id].vc);
+          flit.route.due = cld_due_t'(id * 37);
+          packets[id].due_in = flit.route.due;
+        end else begin
+          flit.route = cld_route_t'(next_random());
+        end
         if (flit.head) begin
           packets[id].head_in = now;
           if (packets[id].sink) sink_queue.push_back(id);
@@ -1079,6 +1092,7 @@ module cld_router_tb;
         body_at: 0,
         head_in: -1,
         head_out: -1,
+        due_in: '0,
         tail_in: -1,
         tail_out: -1,
         sink: unroutable_here(dst, vc),

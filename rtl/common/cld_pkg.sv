@@ -176,8 +176,17 @@ package cld_pkg;
 
   localparam int unsigned EndpointWidth = $bits(cld_endpoint_t);
 
+  // Express schedule stamp, in cycles of a router's free-running counter
+  localparam int unsigned DueWidth = 8;
+  typedef logic [DueWidth-1:0] cld_due_t;
+
+  // Express priority from lateness, three levels
+  localparam int unsigned UrgencyWidth = 2;
+  typedef logic [UrgencyWidth-1:0] cld_urgency_t;
+
   // Next-hop route carried beside a head flit
   typedef struct packed {
+    cld_due_t due;
     logic unroutable;
     logic [NumDirs-1:0] adaptive;
     cld_port_t escape;

@@ -30,6 +30,7 @@ module cld_route
     input  cld_endpoint_t [NumPorts-1:0] next_dst_i,
     input  cld_port_t     [NumPorts-1:0] next_port_i,
     input  logic          [NumPorts-1:0] next_rsp_i,
+    input  cld_due_t      [NumPorts-1:0] next_due_i,
     output cld_route_t    [NumPorts-1:0] next_route_o,
 
     // Output VC selection for waiting heads
@@ -40,11 +41,17 @@ module cld_route
     input  logic       [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit_i,
     output logic       [NumPorts-1:0][NumVcs-1:0]                    req_valid_o,
     output cld_port_t  [NumPorts-1:0][NumVcs-1:0]                    req_port_o,
-    output cld_vc_t    [NumPorts-1:0][NumVcs-1:0]                    req_vc_o
+    output cld_vc_t    [NumPorts-1:0][NumVcs-1:0]                    req_vc_o,
+
+    // Express priority of each waiting head
+    output cld_urgency_t [NumPorts-1:0][NumVcs-1:0] urgency_o
 );
 
   localparam int unsigned EntryIndexWidth = $clog2(MaxNodes);
   localparam logic [CfgOffsetWidth-1:0] TableLimit = 12'h100;
+  localparam cld_due_t HopCycles = cld_due_t'(3);
+  localparam cld_due_t LateLevel1 = cld_due_t'(4);
+  localparam cld_due_t LateLevel2 = cld_due_t'(8);
 
   cld_table_entry_t [       MaxNodes-1:0]                             table_q;
   cld_table_entry_t [        NumDirs-1:0][MaxNodes-1:0]               copy_q;
@@ -59,6 +66,7 @@ module cld_route
   logic             [       NumPorts-1:0][  NumVcs-1:0]               sel_ready_q;
   logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] sel_beats_q;
   logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] beats;
+  cld_due_t                                                           now_q;
 
   // Derive neighbours from the straps
   // A neighbour id is only used when that port is present, so wrap-around is harmless.
@@ -133,13 +141,17 @@ module cld_route
       entry   = table_q[dst.node];
 
       if (p == int'(PortLocal) || port_region_i[p]) begin
+        route = '0;
         if (at_dest) begin
-          route = '{unroutable: 1'b0, adaptive: '0, escape: dst.port};
+          route.escape = dst.port;
         end else begin
           route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
           route.adaptive   = entry.adaptive;
           route.escape     = rsp ? entry.rsp_escape : entry.req_escape;
         end
+
+        // Stamp the cycle the head spends in the input register
+        route.due = now_q + cld_due_t'(1);
       end else begin
         route = in_flit_i[p].route;
       end
@@ -180,6 +192,37 @@ module cld_route
           next_route_o[p].unroutable = next_rsp_i[p] ? !entry.rsp_valid : !entry.req_valid;
           next_route_o[p].adaptive   = entry.adaptive;
           next_route_o[p].escape     = next_rsp_i[p] ? entry.rsp_escape : entry.req_escape;
+        end
+        next_route_o[p].due = next_due_i[p] + HopCycles;
+      end
+    end
+  end
+
+  // Count cycles for the express schedule
+  // Every router of the mesh leaves reset in the same cycle, so all counters agree.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + cld_due_t'(1);
+    end
+  end
+
+  // Rank express heads by their lateness against the zero-load schedule
+  // A head is never ahead of its schedule, so a difference with the top bit set is a
+  // head 128 to 255 cycles late, and it stays on the top level.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        cld_due_t late;
+        late = now_q - head_route_i[p][v].due;
+        urgency_o[p][v] = '0;
+        if (v == int'(VcReqExpress) || v == int'(VcRspExpress)) begin
+          if (late >= LateLevel2) begin
+            urgency_o[p][v] = cld_urgency_t'(2);
+          end else if (late >= LateLevel1) begin
+            urgency_o[p][v] = cld_urgency_t'(1);
+          end
         end
       end
     end

@@ -32,10 +32,11 @@ module cld_router
     output cld_route_err_t route_err_o
 );
 
-  localparam int unsigned SwLevelWidth = 2;
-  localparam logic [SwLevelWidth-1:0] LevelSpeculative = 2'd0;
-  localparam logic [SwLevelWidth-1:0] LevelActive = 2'd1;
-  localparam logic [SwLevelWidth-1:0] LevelExpress = 2'd2;
+  localparam int unsigned SwLevelWidth = 3;
+  localparam logic [SwLevelWidth-1:0] LevelSpeculative = 3'd0;
+  localparam logic [SwLevelWidth-1:0] LevelActive = 3'd1;
+  localparam logic [SwLevelWidth-1:0] LevelExpress = 3'd2;
+  localparam logic [SwLevelWidth-1:0] LevelExpressTop = 3'd4;
 
   // Arriving flits
   cld_route_t     [NumPorts-1:0]                                in_route;
@@ -60,6 +61,7 @@ module cld_router
   cld_port_t      [NumPorts-1:0][NumVcs-1:0]                    vc_req_port;
   cld_vc_t        [NumPorts-1:0][NumVcs-1:0]                    vc_req_vc;
   logic           [NumPorts-1:0][NumVcs-1:0]                    vc_gnt;
+  cld_urgency_t   [NumPorts-1:0][NumVcs-1:0]                    urgency;
 
   // Output VC state
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_grantable;
@@ -87,6 +89,8 @@ module cld_router
   cld_endpoint_t  [NumPorts-1:0]                                next_dst;
   cld_port_t      [NumPorts-1:0]                                next_port;
   logic           [NumPorts-1:0]                                next_rsp;
+  cld_due_t       [NumPorts-1:0]                                next_due;
+  cld_due_t       [NumPorts-1:0]                                next_due_q;
   cld_endpoint_t  [NumPorts-1:0]                                next_dst_q;
   cld_port_t      [NumPorts-1:0]                                next_port_q;
   logic           [NumPorts-1:0]                                next_rsp_q;
@@ -119,6 +123,7 @@ module cld_router
       .next_dst_i(next_dst_q),
       .next_port_i(next_port_q),
       .next_rsp_i(next_rsp_q),
+      .next_due_i(next_due_q),
       .next_route_o(next_route),
       .head_i(head_routable),
       .head_route_i(head_route),
@@ -127,7 +132,8 @@ module cld_router
       .out_credit_i(out_credit),
       .req_valid_o(vc_req),
       .req_port_o(vc_req_port),
-      .req_vc_o(vc_req_vc)
+      .req_vc_o(vc_req_vc),
+      .urgency_o(urgency)
   );
 
   // Input units
@@ -205,7 +211,7 @@ module cld_router
         sw_req[p][v]   = 1'b0;
         sw_spec[p][v]  = 1'b0;
         sw_sink[p][v]  = 1'b0;
-        sw_level[p][v] = express ? LevelExpress : LevelActive;
+        sw_level[p][v] = express ? LevelExpressTop : LevelActive;
         sw_port[p][v]  = active[p][v] ? out_port[p][v] : vc_req_port[p][v];
         sw_vc[p][v]    = active[p][v] ? out_vc[p][v] : vc_req_vc[p][v];
 
@@ -222,7 +228,9 @@ module cld_router
           // held VC never takes the input port from the other VCs.
           sw_req[p][v] = out_ready[vc_req_port[p][v]][vc_req_vc[p][v]];
           sw_spec[p][v] = 1'b1;
-          if (!express) begin
+          if (express) begin
+            sw_level[p][v] = LevelExpress + SwLevelWidth'(urgency[p][v]);
+          end else begin
             sw_level[p][v] = LevelSpeculative;
           end
         end
@@ -241,6 +249,7 @@ module cld_router
       .req_valid_i(vc_req),
       .req_port_i(vc_req_port),
       .req_vc_i(vc_req_vc),
+      .req_urgency_i(urgency),
       .gnt_o(vc_gnt),
       .sent_i(sent),
       .sent_vc_i(sent_vc),
@@ -283,11 +292,13 @@ module cld_router
       next_dst[p]  = '0;
       next_port[p] = '0;
       next_rsp[p]  = 1'b0;
+      next_due[p]  = '0;
       for (int v = 0; v < NumVcs; v++) begin
         next_dst[p] |= cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]) &
             {EndpointWidth{sw_win[p][v]}};
         next_port[p] |= sw_port[p][v] & {$bits(cld_port_t){sw_win[p][v]}};
         next_rsp[p] |= sw_win[p][v] && (v >= int'(VcRspEscape));
+        next_due[p] |= front_flit[p][v].route.due & {DueWidth{sw_win[p][v]}};
       end
     end
   end
@@ -301,6 +312,7 @@ module cld_router
         next_dst_q[p]  <= next_dst[p];
         next_port_q[p] <= next_port[p];
         next_rsp_q[p]  <= next_rsp[p];
+        next_due_q[p]  <= next_due[p];
       end
     end
   end

@@ -5,7 +5,7 @@ module cld_sw_alloc_xbar
 #(
     parameter int unsigned NUM_PORTS = NumPorts,
     parameter type flit_t = cld_flit_t,
-    localparam int unsigned LevelWidth = 2
+    localparam int unsigned LevelWidth = 3
 ) (
     input logic clk_i,
     // Assertions sample the reset in disable iff, which is not a second reset use.
@@ -42,7 +42,7 @@ module cld_sw_alloc_xbar
     output flit_t [NUM_PORTS-1:0] out_flit_o
 );
 
-  localparam int unsigned Levels = 3;
+  localparam int unsigned Levels = 5;
 
   logic      [NUM_PORTS-1:0][    NumVcs-1:0]                 input_gnt;
   logic      [NUM_PORTS-1:0]                                 input_any;

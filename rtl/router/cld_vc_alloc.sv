@@ -16,10 +16,11 @@ module cld_vc_alloc
     input logic [NUM_PORTS-1:0] ejection_i,
 
     // One request per input VC
-    input  logic      [NUM_PORTS-1:0][NumVcs-1:0] req_valid_i,
-    input  cld_port_t [NUM_PORTS-1:0][NumVcs-1:0] req_port_i,
-    input  cld_vc_t   [NUM_PORTS-1:0][NumVcs-1:0] req_vc_i,
-    output logic      [NUM_PORTS-1:0][NumVcs-1:0] gnt_o,
+    input  logic         [NUM_PORTS-1:0][NumVcs-1:0] req_valid_i,
+    input  cld_port_t    [NUM_PORTS-1:0][NumVcs-1:0] req_port_i,
+    input  cld_vc_t      [NUM_PORTS-1:0][NumVcs-1:0] req_vc_i,
+    input  cld_urgency_t [NUM_PORTS-1:0][NumVcs-1:0] req_urgency_i,
+    output logic         [NUM_PORTS-1:0][NumVcs-1:0] gnt_o,
 
     // Flits leaving each output port, and credits coming back
     input logic    [NUM_PORTS-1:0] sent_i,
@@ -39,20 +40,21 @@ module cld_vc_alloc
   localparam int unsigned OutVcs = NUM_PORTS * NumVcs;
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
 
-  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  busy_q;
-  logic [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_q;
-  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  grantable;
-  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  allocated;
-  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  send;
-  logic [NUM_PORTS-1:0][    NumVcs-1:0]                  back;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  busy_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  grantable;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  allocated;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  send;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  back;
 
   // Requests and grants seen from each input port, one bit per output VC
-  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] escape_own;
-  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] escape_fallback;
-  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] pick_fallback;
-  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] port_req;
-  logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] port_gnt;
-  logic [NUM_PORTS-1:0][NumClasses-1:0]                  fallback_first_q;
+  logic         [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] escape_own;
+  logic         [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] escape_fallback;
+  logic         [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] pick_fallback;
+  logic         [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] port_req;
+  logic         [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] port_gnt;
+  cld_urgency_t [NUM_PORTS-1:0][ NUM_PORTS-1:0][     NumVcs-1:0] port_level;
+  logic         [NUM_PORTS-1:0][NumClasses-1:0]                  fallback_first_q;
 
   // Mark grantable output VCs
   // An adaptive VC on a router link waits until the downstream buffer is empty, so a
@@ -99,6 +101,11 @@ module cld_vc_alloc
             req_valid_i[p][ExpressVc] && req_port_i[p][ExpressVc] == cld_port_t'(o) &&
             req_vc_i[p][ExpressVc] == cld_vc_t'(ExpressVc);
 
+        // Rank express requesters by lateness, best-effort ones all on one level
+        assign port_level[p][o][EscapeVc] = '0;
+        assign port_level[p][o][AdaptiveVc] = '0;
+        assign port_level[p][o][ExpressVc] = req_urgency_i[p][ExpressVc];
+
         assign escape_own[p][o][AdaptiveVc] = 1'b0;
         assign escape_own[p][o][ExpressVc] = 1'b0;
         assign escape_fallback[p][o][AdaptiveVc] = 1'b0;
@@ -127,18 +134,18 @@ module cld_vc_alloc
     end
   end
 
-  // Arbitrate every output VC by age over the input ports
-  // Requesters of one output VC are all of one kind, so no priority level is needed
-  // here. Express priority is applied in switch allocation.
+  // Arbitrate every output VC by lateness, then by age over the input ports
+  // Requesters of one output VC are all of one kind. Express priority over best-effort
+  // is applied in switch allocation.
   cld_arb_bank #(
       .N(NUM_PORTS),
       .SLICES(OutVcs),
-      .LEVELS(1)
+      .LEVELS(3)
   ) u_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(port_req),
-      .level_i('0),
+      .level_i(port_level),
       .gnt_o(port_gnt),
       .update_i('1)
   );
