@@ -1412,3 +1412,33 @@ split evenly over all shortest paths (0.235), and about 2.9 when it is
 balanced over them as well as possible (0.345). The selection rules tried
 here stay far from the balanced split, and the escape routes are bounded at
 0.266 by their busiest link.
+
+Express ordering
+~~~~~~~~~~~~~~~~
+
+With express heads ranked by their lateness (Router, Express schedule), the
+express measurement meets 3h+16 on four seeds. The runs used the plusargs of
+the ``mesh_default`` lines ``express_bound``, ``express_bound_seed2``,
+``express_bound_seed3`` and ``express_bound_seed4`` of ``make measure``, on a
+build of the router in which a lateness from 128 to 255 still ranked on the
+lowest level. No express head came near that lateness, because none took
+longer than 3h+15.
+
+.. list-table:: Express measurement, 200,000 cycles
+   :header-rows: 1
+
+   * - Seed
+     - Express packets
+     - Worst margin to 3h+16, cycles
+   * - 9
+     - 710,821
+     - 3
+   * - 10
+     - 710,825
+     - 1
+   * - 11
+     - 710,822
+     - 3
+   * - 12
+     - 710,822
+     - 2
