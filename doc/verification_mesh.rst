@@ -351,7 +351,8 @@ neighbour's copy. Every test checks, on every flit and credit, that:
 - every flit leaves exactly once, in order, with its payload and head and tail
   marks intact, and no head enters an output VC that holds an open packet;
 - each head leaves on a port and VC kind that its table entry allows and
-  carries the next router's route;
+  carries the next router's route, with the express schedule stamp of a
+  head from a router link advanced by three;
 - no output VC gets a fifth flit without a credit;
 - each input returns exactly one credit per flit, in the cycle before that
   flit is on the output link, or at any time for a flit of a sunk packet;
