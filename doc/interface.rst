@@ -287,10 +287,10 @@ each direction and one credit return against each direction's flow.
      - 1, 1
      - First and last flit of a packet. A one-flit packet has both.
    * - ``route``
-     - 8
-     - Route at the receiving router, computed one hop ahead
-       (unroutable mark, adaptive port mask, escape port). Zero on links from
-       interfaces.
+     - 16
+     - Route at the receiving router, computed one hop ahead (express
+       schedule stamp, unroutable mark, adaptive port mask, escape port).
+       Zero on links from interfaces.
    * - ``payload``
      - 256
      - Header on a head flit, 256 data bits on a body flit
