@@ -9,27 +9,30 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-None at present.
+- ``mesh/small_express_priority`` fails. The link monitor sees a best-effort
+  flit take an output in a cycle in which a waiting express head has its
+  output VC free with a credit (11 times in 20,000 cycles of the small
+  configuration, about 640 times in 200,000 cycles at 8x8), against the rule
+  that express flits win every switch cycle. It did not cause an express
+  packet to miss its bound on any measured seed.
 
 Missed targets
 --------------
 
-- Saturation throughput on the default configuration is 0.150 flit per node
-  per cycle with adaptive tables and 0.118 with escape-only tables
-  (``make measure``, ``mesh_default/saturation_adaptive`` and
-  ``mesh_default/saturation_escape``), against the target of 0.28. The small
-  configuration reaches 0.314 (``mesh/small_saturation``). The model's
-  escape-load bound for the balanced default tables is 0.266, and one VC per
-  class and kind with a five-cycle credit loop carries at most 0.8 flit per
-  cycle, so head-of-line blocking behind a packet that waits for a busy
-  escape VC is the likely limit. It has not been analysed further, and the
-  balancing of the escape tables is the only change made for this target.
-- The express bound is missed by one cycle on the default configuration.
-  Of 710,824 express packets in 200,000 cycles, one packet over 5 hops took
-  32 cycles against 3h+16 = 31, and every other packet kept a margin of at
-  least 2 cycles (``make measure``, ``mesh_default/express_bound``). The
-  cause has not been traced. The second seed (``express_bound_seed2``) meets
-  the bound with a margin of 0 over 710,827 packets.
+- Saturation on the default configuration is 0.18 flit per node per cycle
+  with adaptive tables and 0.15 with escape-only tables by the open-loop
+  method (``make measure``, ``mesh_default/saturation_openloop_adaptive``,
+  which is marked ``xfail``, and ``saturation_openloop_escape``), and 0.150
+  and 0.118 with backlogged sources (``saturation_adaptive``,
+  ``saturation_escape``), against the target of 0.28. Two redesigns of the
+  router were measured and neither ships: adaptive port choice by free
+  downstream slots (0.149) and fall-back at once only when every adaptive VC
+  is held (0.151 at patience 4, 0.160 at patience 16). The constraint that
+  binds is the single escape VC per class. Near the knee more than half of
+  the adaptive packets end on it, it is held from head to tail while its
+  packet waits downstream, and the links around the center region saturate
+  first. The experiments on modified copies are listed in
+  :doc:`verification_mesh`.
 - ``.ci/run`` takes 60 minutes on two cores (``taskset -c 0,1``), against
   the 30 minutes aimed at. The test stage takes 38 minutes of it, mostly
   compiling the testbenches, the small ones with coverage, and the Verilator
@@ -52,10 +55,6 @@ Targets not yet measured
 - Block timing covers setup at the slow corner only. Hold, the fast corner,
   routing and the gate-level test have not been run, and no block but the
   64-bit router has been placed.
-- The clock crossings of ``cld_ni_axi_init`` and ``cld_ni_stream`` are
-  declared asynchronous, so no maximum-delay limit keeps the bits of a
-  Gray-coded pointer within one period of each other. That skew must be
-  checked after routing.
 - Every 8x8 mesh measurement in ``make measure`` was run once on the
   current design (results in :doc:`verification_mesh`). Each was run once,
   on seed 1 of the simulator, and no spread over seeds has been measured.
@@ -71,17 +70,11 @@ Features not yet built
 Weaknesses
 ----------
 
-- The synthesized stream region wrapper meets the network clock by
-  +443 ps (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). The wrapper
-  has not been placed, and placement took 339 ps from the router's margin.
-  The worst paths run in the receive side of an endpoint from a flow's held
-  head slot through the slot-ready select, the flow arbiter and the frame-end
-  select of the granted slot into the skip and head-slot registers. Holding a
-  ready flag per flow would take the slot-ready select off the path.
-- The ``rewindow`` test writes every receive window again with its own
-  value during traffic. A window that changes its base or size while its
-  flow receives is not tested, and only the held-slot assertion would see a
-  fault there.
+- The synthesized stream region wrapper meets the network clock by +661 ps
+  (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). It has not been
+  placed, and placement took 339 ps from the router's margin. The worst paths
+  run from a flow's window size through the flow arbiter and the word-count
+  select of the granted slot into the read engine.
 - The Verilator lint of each 8x8 build takes about 6.5 minutes and 4 GiB,
   because Verilator writes the logic of every router and interface instance
   out separately. Hierarchical Verilation stops with an internal error on the
@@ -136,14 +129,6 @@ Weaknesses
   packet's head until it has formed that packet's credit packet, and sends
   one credit packet per refused packet. A steady stream of refused packets
   therefore slows the other packets to that endpoint.
-- A copy of the stream receiver whose idle condition leaves out the
-  refused-source queue passes ``stream_net`` tests ``discard``,
-  ``refuse_window``, ``refuse_burst`` and ``basic``. The sender of a refused
-  packet is not idle until its credit is back, so the sender holds DRAINED
-  low in every case that the testbenches reach.
-- A stream endpoint injects its two packet buffers in the order they were
-  filled, so a packet that waits for its flow's window credit also holds back
-  a packet of another flow from the same endpoint.
 - The stream network side sustains one 128-byte frame per 6.25 cycles in its
   unit testbench (``stream_net/bandwidth``), where the target is one per 6.4,
   so the margin is small.
@@ -160,10 +145,6 @@ Weaknesses
   read and refilled) follows from the stimulus and the exact timing checks,
   and no cover point counts it. These tests have not been run against
   planted faults.
-- After the stream receive changes, ``stream_net/side_reset`` no longer
-  catches mutant M37 (the flag that drops the rest of a frame cut by an
-  endpoint reset), and the row names ``stream_net/side_reset_seed2``, which
-  does. Why the first seed no longer kills it has not been traced.
 - The depth-10 router proof takes about six minutes on the rewritten input
   buffers, and ``make formal`` allows each task twenty minutes. One run on a
   loaded machine passed the earlier ten-minute limit.
@@ -181,3 +162,15 @@ Weaknesses
   configuration has such a router, so that case is not tested.
   ``top_stream_small/unroute_same_node`` covers a tile port and an access
   point of one node.
+- An express head ranks by its lateness against a stamp of 8 bits, so a
+  head 256 or more cycles late ranks as on time until its lateness reaches 8
+  again. The ranking also assumes that every router leaves reset in the same
+  cycle, which no test checks across the whole mesh.
+- When express heads of one lateness level contend for one output, the VC
+  and switch arbiters keep separate age orders. Where they disagree, a cycle
+  is lost, so a contended output sends an express flit every two or three
+  cycles. This follows from reading the allocators and is not measured.
+- The open-loop saturation verdict allows the source backlog to grow by one
+  packet per tile from the first half of the window to the second. Without
+  that margin the adaptive figure would be 0.17. Allocation loss and the
+  express check of the link monitor are estimated from the links only.
