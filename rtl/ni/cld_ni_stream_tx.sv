@@ -56,7 +56,8 @@ module cld_ni_stream_tx
     output logic         idle_o
 );
 
-  localparam int unsigned Buffers = 2;
+  localparam int unsigned Buffers = 3;
+  localparam int unsigned BufferIndexWidth = $clog2(Buffers);
   localparam int unsigned Ports = 2 ** PortWidth;
   localparam int unsigned WordIndexWidth = $clog2(WordsPerBlock);
   localparam int unsigned DataWidth = WordBytes * 8;
@@ -67,6 +68,7 @@ module cld_ni_stream_tx
   localparam logic [CreditWidth-1:0] FullCredits = CreditWidth'(VcDepth);
 
   typedef logic [FlowIndexWidth-1:0] flow_t;
+  typedef logic [BufferIndexWidth-1:0] buffer_t;
   typedef logic [WordIndexWidth-1:0] word_t;
   typedef logic [StreamWindowWidth-1:0] window_t;
 
@@ -116,7 +118,12 @@ module cld_ni_stream_tx
   packet_t            [Buffers-1:0]                                    buf_packet_q;
   logic               [Buffers-1:0][ WordsPerBlock-1:0][DataWidth-1:0] buf_data_q;
   logic               [Buffers-1:0][ WordsPerBlock-1:0][WordBytes-1:0] buf_keep_q;
-  logic                                                                fill_q;
+  logic               [Buffers-1:0][       Buffers-1:0]                buf_older_q;
+  logic               [Buffers-1:0]                                    buf_full_next;
+  buffer_t                                                             fill_q;
+  buffer_t                                                             fill_free;
+  logic                                                                buf_close;
+  logic                                                                buf_release;
   word_t                                                               fill_word_q;
   logic                                                                fill_first_q;
   logic                                                                fill_first;
@@ -134,12 +141,13 @@ module cld_ni_stream_tx
   flow_t                                                               return_flow;
 
   // Injection
-  logic                                                                send_buf_q;
-  logic                                                                send_buf;
-  logic                                                                both_full;
-  logic                                                                older;
+  buffer_t                                                             send_buf_q;
+  buffer_t                                                             send_buf;
+  buffer_t                                                             pick_buf;
   logic               [Buffers-1:0]                                    buf_can;
-  logic                                                                pass;
+  logic               [Buffers-1:0]                                    buf_behind;
+  logic               [Buffers-1:0]                                    buf_ready;
+  logic               [Buffers-1:0]                                    buf_first;
   packet_t                                                             head_packet;
   logic                                                                active_q;
   logic               [  Flows-1:0]                                    flow_sending_q;
@@ -247,7 +255,28 @@ module cld_ni_stream_tx
   assign unroute_o = unroute_q;
   assign frame_discard_o = discard_q;
 
-  // Fill the packet buffers in turn
+  // Find the next free buffer
+  // The fill pointer rests on a full buffer only while every buffer is full.
+  assign buf_close = fill_close || cut_close || abort_queue;
+  assign buf_release = (lane_send[LaneData] || lane_send[LaneExpress]) && data_tail;
+
+  always_comb begin
+    buf_full_next = buf_full_q;
+    if (buf_close) begin
+      buf_full_next[fill_q] = 1'b1;
+    end
+    if (buf_release) begin
+      buf_full_next[send_buf] = 1'b0;
+    end
+    fill_free = fill_q;
+    for (int b = Buffers - 1; b >= 0; b--) begin
+      if (buf_full_next[fill_q] && !buf_full_next[b]) begin
+        fill_free = buffer_t'(b);
+      end
+    end
+  end
+
+  // Fill the packet buffers
   always_ff @(posedge clk_i) begin
     if (fill_write) begin
       buf_data_q[fill_q][fill_word_q] <= word_i.data;
@@ -259,7 +288,8 @@ module cld_ni_stream_tx
       buf_full_q <= '0;
       buf_packet_q <= '0;
       buf_keep_q <= '0;
-      fill_q <= 1'b0;
+      buf_older_q <= '0;
+      fill_q <= '0;
       fill_word_q <= '0;
       fill_first_q <= 1'b0;
     end else begin
@@ -278,7 +308,6 @@ module cld_ni_stream_tx
             frame_last: fill_close && word_i.last,
             frame_abort: 1'b0
         };
-        fill_q <= !fill_q;
         fill_word_q <= '0;
       end else if (abort_queue) begin
         buf_full_q[fill_q] <= 1'b1;
@@ -291,13 +320,17 @@ module cld_ni_stream_tx
             frame_abort: 1'b1
         };
         buf_keep_q[fill_q] <= '0;
-        fill_q <= !fill_q;
       end
-      // Fill next the buffer that left ahead of the older one
-      if ((lane_send[LaneData] || lane_send[LaneExpress]) && data_tail) begin
+      if (buf_release) begin
         buf_full_q[send_buf] <= 1'b0;
-        if (buf_full_q[fill_q]) begin
-          fill_q <= send_buf;
+      end
+      fill_q <= fill_free;
+
+      // Rank the closed buffer behind every other
+      if (buf_close) begin
+        for (int b = 0; b < Buffers; b++) begin
+          buf_older_q[b][fill_q] <= (buffer_t'(b) != fill_q);
+          buf_older_q[fill_q][b] <= 1'b0;
         end
       end
     end
@@ -323,18 +356,46 @@ module cld_ni_stream_tx
         (flow_credits_q[buf_packet_q[b].flow] != '0);
   end
 
-  // Let the younger buffer pass an older one of another flow that has no window credit
-  // While both buffers are full, the fill pointer rests on the older one.
-  assign both_full = buf_full_q[0] && buf_full_q[1];
-  assign older = both_full ? fill_q : buf_full_q[1];
-  assign pass = both_full && !buf_can[older] && buf_can[!older] &&
-      (buf_packet_q[0].flow != buf_packet_q[1].flow);
-  assign send_buf = active_q ? send_buf_q : (pass ? !older : older);
+  // Hold each buffer behind an older one of its own flow
+  always_comb begin
+    buf_behind = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      for (int o = 0; o < Buffers; o++) begin
+        if (o != b && buf_full_q[o] && buf_older_q[o][b] &&
+            buf_packet_q[o].flow == buf_packet_q[b].flow) begin
+          buf_behind[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign buf_ready = buf_can & ~buf_behind;
+
+  // Start the oldest buffer that may go
+  // A buffer whose flow has no window credit is passed by younger buffers of other flows.
+  always_comb begin
+    buf_first = buf_ready;
+    for (int b = 0; b < Buffers; b++) begin
+      for (int o = 0; o < Buffers; o++) begin
+        if (o != b && buf_ready[o] && buf_older_q[o][b]) begin
+          buf_first[b] = 1'b0;
+        end
+      end
+    end
+    pick_buf = '0;
+    for (int b = Buffers - 1; b >= 0; b--) begin
+      if (buf_first[b]) begin
+        pick_buf = buffer_t'(b);
+      end
+    end
+  end
+
+  assign send_buf = active_q ? send_buf_q : pick_buf;
 
   // Pick the next flit
   assign head_packet = buf_packet_q[send_buf];
   assign start_express = flow_express_i[head_packet.flow] && express_enable_i;
-  assign start_can = !active_q && buf_can[send_buf];
+  assign start_can = !active_q && buf_ready[send_buf];
   assign word_can = active_q;
   assign data_express = active_q ? active_express_q : start_express;
   assign data_can = (start_can || word_can) &&
@@ -371,7 +432,7 @@ module cld_ni_stream_tx
   // Step through each packet
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      send_buf_q <= 1'b0;
+      send_buf_q <= '0;
       active_q <= 1'b0;
       active_express_q <= 1'b0;
       send_word_q <= '0;
@@ -513,8 +574,25 @@ module cld_ni_stream_tx
   else $error("cld_ni_stream_tx: packet sent out of order within its flow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   buf_full_q[fill_q] |-> both_full && fill_word_q == '0)
-  else $error("cld_ni_stream_tx: fill pointer on a full buffer while the other is free");
+                   buf_full_q[fill_q] |-> (&buf_full_q) && fill_word_q == '0)
+  else $error("cld_ni_stream_tx: fill pointer on a full buffer while another is free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fill_q) < Buffers)
+  else $error("cld_ni_stream_tx: fill pointer past the last buffer");
+
+  for (genvar a = 0; a < Buffers; a++) begin : gen_age_checks
+    for (genvar b = a + 1; b < Buffers; b++) begin : gen_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       buf_full_q[a] && buf_full_q[b] |-> buf_older_q[a][b] != buf_older_q[b][a])
+      else $error("cld_ni_stream_tx: two full buffers without an age order");
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(buf_first))
+  else $error("cld_ni_stream_tx: two buffers ranked oldest");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !buf_behind[send_buf])
+  else $error("cld_ni_stream_tx: packet started ahead of an older one of its flow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    valid_i && !ready_o && !side_reset_i |=> side_reset_i || valid_i && $stable(
