@@ -1682,6 +1682,8 @@ module cld_top_stream_tb;
       rate = real'(rxs[open].bytes_received - start_bytes) / real'(tile_cycle - start_cycle);
       step($sformatf("open flow: %0.2f bytes per tile cycle (%0.1f%% of the port) with the other flow closed",
                      rate, 100.0 * rate / TileBytesPerCycle));
+      if (rate < 0.9 * TileBytesPerCycle)
+        report_error("test", "open flow below 90% of the tile port while the other flow waits");
     end
 
     step("one more frame to the closed access point, then its port opens");
