@@ -142,13 +142,13 @@ should be at least as large as the sender's window, because a packet beyond
 it is refused.
 
 An endpoint sends the packets of one flow in the order their frames were
-accepted. It has two packet buffers of 128 bytes. A filled packet whose flow
-has no window credit lets a filled packet of another flow leave first, so a
-receiver that keeps its window closed does not stop the other flows of the
-sender. The waiting packet keeps one buffer, and the other flows then share
-the second one, which carries about 70% of the port rate (see Measured
-results). The transmit port takes no more beats while both buffers hold
-packets that cannot leave.
+accepted. It has three packet buffers of 128 bytes, and the oldest filled
+buffer whose flow has a window credit leaves first, provided no older buffer
+holds a packet of the same flow. A receiver that keeps its window closed
+therefore does not stop the other flows of the sender. The waiting packet
+keeps one buffer, and the other flows share the remaining two at the full
+port rate (see Measured results). The transmit port takes no more beats while
+all three buffers hold packets that cannot leave.
 
 Changing a receive window
 -------------------------
@@ -332,7 +332,8 @@ Test plan
 - One flow of back-to-back 128-byte frames between two tiles six hops apart
   sustains at least 90% of the 9.6 GB/s tile port with the default window.
 - Two flows from one tile, one whose receiver keeps its window closed and one
-  to a receiver that is always ready. The second keeps delivering.
+  to a receiver that is always ready. While a packet of the first waits at
+  the sender, the second must sustain at least 90% of the tile port.
 - Two receive windows of one tile moved and grown under DRAIN in
   mid-sequence, and a write of a window while its flow receives refused.
 
@@ -347,4 +348,4 @@ Measured results
      - Result
    * - Open flow beside a closed one, 128-byte frames
      - ``make test``, ``top_stream_small/flow_pass``
-     - 11.4 bytes per tile cycle, 71% of the port
+     - 16.0 bytes per tile cycle, 100% of the port

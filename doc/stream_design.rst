@@ -16,7 +16,7 @@ back into sequence order. The rules it meets are those of :doc:`stream`.
    * - ``cld_ni_stream_regs``
      - Endpoint register block, window checks, status bits
    * - ``cld_ni_stream_tx``
-     - Destination check, two packet buffers, window credits and sequence
+     - Destination check, three packet buffers, window credits and sequence
        numbers, injection with per-VC link credits and the express token
        bucket (``cld_ni_net_bucket``)
    * - ``cld_ni_stream_rx``
@@ -151,21 +151,27 @@ carries the frame. A bad frame is consumed through its last word without a
 buffer write, ``unroute_o`` pulses once with the TDEST and SSTATUS[0] is
 set.
 
-Words of a good frame fill one of two 128-byte packet buffers. A buffer is
+Words of a good frame fill one of three 128-byte packet buffers. A buffer is
 closed after four words or at the frame's last word and then waits for
-injection, while the other buffer fills. Each buffer records the packet's
-flow and whether the packet starts its frame. A buffer may start when:
+injection, while a free buffer fills. Each buffer records the packet's flow
+and whether the packet starts its frame. An age matrix of one bit per pair of
+buffers ranks every closed buffer behind all the others. A buffer may start
+when:
 
-- its flow has a window credit, and
-- DRAIN is clear, or the packet does not start its frame.
+- its flow has a window credit,
+- DRAIN is clear, or the packet does not start its frame, and
+- no older full buffer holds a packet of the same flow.
 
-The older full buffer goes first. When it may not start and the younger full
-buffer holds a packet of another flow that may, the younger one goes first,
-so two packets of one flow never pass each other. While both buffers are
-full, the fill pointer rests on the older one. When the younger one leaves
-first, the pointer moves to it and filling goes on there. The head flit of the
-chosen buffer leaves once its VC has a link credit and, for express, the
-bucket has a token.
+The oldest buffer that may start goes first. A packet that waits for window
+credit is thus passed by younger packets of other flows, and two packets of
+one flow never pass each other. The rules hold for any buffer count, which is
+a local parameter of ``cld_ni_stream_tx``. Three buffers let two of them
+alternate between filling and sending while a third waits.
+
+When a buffer closes, the fill pointer moves to the lowest-numbered free
+buffer. It rests on a full buffer only while all three are full, and then
+moves to the first buffer that leaves. The head flit of the chosen buffer leaves once its VC has a
+link credit and, for express, the bucket has a token.
 
 In the cycle the head flit leaves, the flow's credit count drops by one and
 its sequence number advances. A flow marked express (TX_FLOW[15]) uses the
@@ -291,7 +297,8 @@ Each module ends with concurrent assertions. They cover the handshakes (stable
 words while stalled, nothing offered or accepted while the endpoint side is in
 reset), link credits never above four and never used up, window credits never
 above the window and never returned twice, no new frame started while
-draining, no packet buffer overwritten, no packet landing on a full slot or on
+draining, no packet buffer overwritten, a strict age order among the full
+packet buffers, no packet started ahead of an older one of its flow, no packet landing on a full slot or on
 the slot being loaded, a held head slot equal to ``base + (expected & (size - 1))``
 in every cycle, a ready flag equal to the head slot's ready bit outside the
 cycle after a register write, the packets of one flow leaving in frame order,
@@ -409,9 +416,10 @@ Limitations
 - Refused packets are acknowledged one credit packet each, and each holds an
   ejection buffer of the router until its credit packet has been formed, so a
   stream of refused packets slows other packets to the same endpoint.
-- A packet that waits for its flow's window credit keeps one of the two
-  packet buffers, so the other flows of the endpoint share the second one at
-  about 70% of the port rate (``top_stream_small/flow_pass``).
+- A packet that waits for its flow's window credit keeps one of the three
+  packet buffers. When packets of two closed flows wait this way, the other
+  flows share the one remaining buffer, which alternates between filling and
+  sending, so they run well below the port rate. No test measures this case.
 - Overlapping receive windows are not detected.
 - A frame that waits in a packet buffer keeps its transmit context number, so
   if software rewrites that context while draining, the frame goes to the new
