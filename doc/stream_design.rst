@@ -154,9 +154,8 @@ set.
 Words of a good frame fill one of three 128-byte packet buffers. A buffer is
 closed after four words or at the frame's last word and then waits for
 injection, while a free buffer fills. Each buffer records the packet's flow
-and whether the packet starts its frame. An age matrix of one bit per pair of
-buffers ranks every closed buffer behind all the others. A buffer may start
-when:
+and whether the packet starts its frame, and an age matrix ranks every
+closed buffer behind all the others. A buffer may start when:
 
 - its flow has a window credit,
 - DRAIN is clear, or the packet does not start its frame, and
@@ -170,8 +169,8 @@ alternate between filling and sending while a third waits.
 
 When a buffer closes, the fill pointer moves to the lowest-numbered free
 buffer. It rests on a full buffer only while all three are full, and then
-moves to the first buffer that leaves. The head flit of the chosen buffer leaves once its VC has a
-link credit and, for express, the bucket has a token.
+moves to the first buffer that leaves. The head flit of the chosen buffer
+leaves once its VC has a link credit and, for express, the bucket has a token.
 
 In the cycle the head flit leaves, the flow's credit count drops by one and
 its sequence number advances. A flow marked express (TX_FLOW[15]) uses the
@@ -298,8 +297,8 @@ words while stalled, nothing offered or accepted while the endpoint side is in
 reset), link credits never above four and never used up, window credits never
 above the window and never returned twice, no new frame started while
 draining, no packet buffer overwritten, a strict age order among the full
-packet buffers, no packet started ahead of an older one of its flow, no packet landing on a full slot or on
-the slot being loaded, a held head slot equal to ``base + (expected & (size - 1))``
+packet buffers, no packet started ahead of an older one of its flow, no packet
+landing on a full slot or on the slot being loaded, a held head slot equal to ``base + (expected & (size - 1))``
 in every cycle, a ready flag equal to the head slot's ready bit outside the
 cycle after a register write, the packets of one flow leaving in frame order,
 no packet count above 65, no slot read before its words arrived, no write into
