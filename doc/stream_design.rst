@@ -298,8 +298,8 @@ reset), link credits never above four and never used up, window credits never
 above the window and never returned twice, no new frame started while
 draining, no packet buffer overwritten, a strict age order among the full
 packet buffers, no packet started ahead of an older one of its flow, no packet
-landing on a full slot or on the slot being loaded, a held head slot equal to ``base + (expected & (size - 1))``
-in every cycle, a ready flag equal to the head slot's ready bit outside the
+landing on a full slot or on the slot being loaded, a held head slot equal to
+``base + (expected & (size - 1))`` in every cycle, a ready flag equal to the head slot's ready bit outside the
 cycle after a register write, the packets of one flow leaving in frame order,
 no packet count above 65, no slot read before its words arrived, no write into
 the slot being read, no overflow of the receive queue or the refused-source
