@@ -343,8 +343,8 @@ refusal tests, no receiver may drop a packet. You run it with
        router, a destination without context, an invalid table entry or a
        node past the mesh
    * - ``drain``
-     - DRAIN set three times in mid-traffic, no new frame started, idle
-       reached with an empty network, traffic resumed
+     - DRAIN set three times in mid-traffic, no new frame started in any
+       flow, idle reached with an empty network, traffic resumed
    * - ``drain_reset``, ``drain_reset_seed2``
      - As ``drain``, with a tile-side reset while the network drains
    * - ``side_reset``, ``side_reset_seed2``, ``side_reset_seed3``
@@ -380,7 +380,9 @@ refusal tests, no receiver may drop a packet. You run it with
        first held until four more packets of the flow have arrived, and a
        write of the new window must be refused with the old one read back.
        Then the flow is stopped at its sender until all its credits are back,
-       the write must be taken, and the flow resumes
+       and the write must be taken. A refused write is repeated only when a
+       data head of another flow reached the endpoint within four cycles of
+       it. The flow then resumes
    * - ``cut_receive``
      - A receiver is reset after the first packet of a three-packet frame has
        reached its port, and the link model holds the other two packets until

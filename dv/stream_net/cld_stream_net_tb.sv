@@ -134,7 +134,8 @@ module cld_stream_net_tb;
   longint credit_due[Endpoints][$];
   cld_vc_t credit_vc[Endpoints][$];
   int outstanding[Endpoints][Endpoints];
-  bit sending_frame[Endpoints];
+  bit sending_frame[Endpoints][Endpoints];
+  longint data_head_cycle[Endpoints];
   int express_flits[Endpoints];
   longint express_start;
   int packets_in_network = 0;
@@ -491,9 +492,15 @@ module cld_stream_net_tb;
             end
             if (header.pkt_type == PktStreamData) begin
               data_packets++;
-              // Only the rest of a frame already on its way may start while draining
-              if (cfg_req.drain && drain_cycles >= 2 && !sending_frame[e]) data_heads_in_drain++;
-              sending_frame[e] = !header.frame_last;
+              // Only the rest of a frame already on its way in its own flow may start while
+              // draining, as packets of other flows may pass it
+              if (packet.dst >= 0) begin
+                if (cfg_req.drain && drain_cycles >= 2 && !sending_frame[e][packet.dst])
+                  data_heads_in_drain++;
+                sending_frame[e][packet.dst] = !header.frame_last;
+              end else if (cfg_req.drain && drain_cycles >= 2) begin
+                data_heads_in_drain++;
+              end
               if (packet.dst >= 0 &&
                   flit.vc != (express_flow[e][packet.dst] ? VcReqExpress : VcReqAdaptive)) begin
                 $display("ERROR %s: data packet on VC %0d", test_name, flit.vc);
@@ -603,6 +610,7 @@ module cld_stream_net_tb;
           deliver_index[e][v]++;
           if (flit.head && v < VcRspEscape) begin
             heads_delivered[delivering[e][v].src][e]++;
+            data_head_cycle[e] = cycles;
             if (refused_pair[delivering[e][v].src][e]) refused_in[e]++;
           end
           if (flit.head && v >= VcRspEscape) begin
@@ -759,8 +767,8 @@ module cld_stream_net_tb;
       pool[e].delete();
       credit_due[e].delete();
       credit_vc[e].delete();
-      sending_frame[e] = 0;
       for (int d = 0; d < Endpoints; d++) begin
+        sending_frame[e][d] = 0;
         expected[e][d].delete();
         outstanding[e][d] = 0;
       end
@@ -956,6 +964,29 @@ module cld_stream_net_tb;
     end
   endtask
 
+  // Write the window of an idle flow while other flows run into its endpoint
+  // A data head of any flow that reaches the endpoint in the write's cycle refuses it, so retry
+  // a refused write, but only when such a head arrived within the last few cycles.
+  task automatic move_idle_window(input int e, input logic [31:0] window);
+    logic [31:0] rdata;
+    bit ack;
+    bit err;
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      cfg_access(e, 1, OffsetStreamRxWindow, window, rdata, ack, err);
+      if (ack && !err) return;
+      if (!ack || cycles - data_head_cycle[e] > 4) begin
+        $display("ERROR %s: window write to idle flow at endpoint %0d refused, ack %0b err %0b",
+                 test_name, e, ack, err);
+        errors++;
+        return;
+      end
+      $display("[%0d] %s: window write refused beside an arriving data head, retried", cycles,
+               test_name);
+    end
+    $display("ERROR %s: window write to idle flow at endpoint %0d refused 16 times", test_name, e);
+    errors++;
+  endtask
+
   // Move the receive window of flow 0 to 1 four times while the other flows run
   task automatic move_window();
     int bases[4] = '{16, 0, 48, 0};
@@ -990,7 +1021,7 @@ module cld_stream_net_tb;
       while ((expected[0][1].size() != 0 || outstanding[0][1] != 0) && cycles - start < 5000) begin
         @(posedge clk);
       end
-      cfg_write(1, OffsetStreamRxWindow, {9'b0, 7'(sizes[k]), 10'b0, 6'(bases[k])});
+      move_idle_window(1, {9'b0, 7'(sizes[k]), 10'b0, 6'(bases[k])});
       check_read(1, OffsetStreamRxWindow, {9'b0, 7'(sizes[k]), 10'b0, 6'(bases[k])});
       $display("[%0d] %s: flow idle, window moved, %0d packets sent on it so far", cycles,
                test_name, flow_packets[0][1]);
