@@ -22,9 +22,26 @@ xfailed=0
 xpassed=0
 failures=()
 
-# Compile the generated C++ at -O1 rather than the default -Os, which takes
-# about 1.7 times as long on the router and interface code
-make_flags="OPT_FAST=${OPT_FAST:--O1}"
+# Compile the libraries and the network-level testbenches, whose tests run
+# for minutes, at -O1 rather than the default -Os, which takes about 1.7 times
+# as long on the router and interface code. Compile the unit testbenches at
+# -O0. Verilator inlines every task call of their stimulus into one process,
+# which compiles about five times as fast at -O0, and their tests run for
+# seconds. OPT_FAST sets one level for every build.
+optimized_benches=" ${OPTIMIZED_BENCHES:-mesh mesh_default top top_small top_stream top_stream_small} "
+make_flags=""
+
+# Compile the Verilator runtime and the C models once for every testbench of
+# a run through ccache, when it is installed. The generated model code differs
+# between testbenches and rarely hits.
+if [ "${USE_CCACHE:-1}" = 1 ] && command -v ccache >/dev/null 2>&1; then
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build_root" && pwd)/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros
+  # Take the dependencies from the compiler's -MMD output, so that a miss
+  # costs no extra preprocessor run
+  export CCACHE_DEPEND=1
+  make_flags+=" OBJCACHE=ccache"
+fi
 
 # Tell whether a bench collects line and branch coverage
 covered() {
@@ -100,7 +117,8 @@ build_library() {
     fi
     keep_unchanged "$dir"
     # shellcheck disable=SC2086
-    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags "lib${module}_prot.a" \
+    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags OPT_FAST="${OPT_FAST:--O1}" \
+        "lib${module}_prot.a" \
         >>"$dir/build.log" 2>&1; then
       tail -n 30 "$dir/build.log"
       exit 1
@@ -178,12 +196,20 @@ build_tb() {
   keep_unchanged "$dir"
   echo "[build] $tb verilated in $((SECONDS - verilate_start)) s," \
     "$(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
+  local level=-O0
+  case "$optimized_benches" in *" $tb "*) level=-O1 ;; esac
+  level=${OPT_FAST:-$level}
+  # Drop the objects of another optimization level, which make would keep
+  if [ "$(cat "$dir/level" 2>/dev/null)" != "$level" ]; then
+    rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a
+    echo "$level" >"$dir/level"
+  fi
   # shellcheck disable=SC2086
-  if ! make -C "$dir" -f Vtb.mk -j "$jobs" $make_flags >>"$dir/build.log" 2>&1; then
+  if ! make -C "$dir" -f Vtb.mk -j "$jobs" $make_flags OPT_FAST="$level" >>"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1
   fi
-  echo "[build] $tb built in $((SECONDS - start)) s"
+  echo "[build] $tb built at $level in $((SECONDS - start)) s"
 }
 
 # Run one line of a test list and record its outcome in the bench's tally
