@@ -250,6 +250,7 @@ run_bench() {
     for ((i = 0; i < count; i++)); do echo "failed $tb (build)" >>"$tally"; done
     return
   fi
+  local tests_start=$SECONDS
   while read -r first rest; do
     case "$first" in
       ''|'#'*) continue ;;
@@ -260,11 +261,38 @@ run_bench() {
     # shellcheck disable=SC2086
     run_test "$tb" "$expect" "$name" $args
   done <"$list"
+  echo "[done] $tb: $(wc -l <"$tally") tests ran in $((SECONDS - tests_start)) s"
+}
+
+# Build the libraries of the listed benches first, several at once, so that
+# no bench sits idle waiting on the lock of a library another bench builds
+prebuild_libraries() {
+  local tb dir module config with_coverage wanted=" " start=$SECONDS
+  for tb in "$@"; do
+    [ "$use_libraries" = 1 ] && [ -f "dv/$tb/libraries.txt" ] && [ -f "dv/$tb/$list_name" ] || continue
+    dir="$build_root/$tb"
+    mkdir -p "$dir"
+    expand_list "dv/$tb/tb.f" | grep -E '^(--timescale|rtl/)' >"$dir/rtl.f"
+    with_coverage=0
+    if covered "$tb"; then with_coverage=1; fi
+    while read -r module config _; do
+      case "$module" in ''|'#'*) continue ;; esac
+      # Leave a bad line to the bench, which reports it
+      case "$config" in small|default) ;; *) continue ;; esac
+      case "$wanted" in *" ${module}_$config "*) continue ;; esac
+      wanted+="${module}_$config "
+      while [ "$(jobs -rp | wc -l)" -ge "$parallel_benches" ]; do wait -n; done
+      build_library "$module" "$config" "$dir/rtl.f" "$with_coverage" &
+    done <"dv/$tb/libraries.txt"
+  done
+  wait
+  [ "$wanted" = " " ] || echo "[library] all libraries built in $((SECONDS - start)) s"
 }
 
 # Run the benches in the order given, several at once; each prints its
 # progress as it goes
 parallel_benches=${PARALLEL_BUILDS:-4}
+prebuild_libraries "$@"
 for tb in "$@"; do
   if [ ! -f "dv/$tb/$list_name" ]; then
     echo "[FAIL] $tb: no dv/$tb/$list_name"
