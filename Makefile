@@ -6,24 +6,32 @@ JOBS ?= 2
 PARALLEL_BUILDS ?= 2
 MUTANT_PARALLEL ?= 4
 USE_LIBRARIES ?= 1
+FORMAL_JOBS ?= $(JOBS)
 BUILDS ?= $(sort $(patsubst rtl/%.f,%,$(wildcard rtl/cld_noc_*.f)))
 
-# Build the two 8x8 testbenches first, because they take longest
-LARGE_BENCHES = top mesh_default
+# Keep the compiler cache in the build folder, shared by the testbenches and mutants
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# Start the three 8x8 testbenches first, because they take longest
+LARGE_BENCHES = top_stream top mesh_default
 ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
-TESTBENCHES ?= $(filter $(LARGE_BENCHES),$(ALL_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
+TESTBENCHES ?= $(filter $(ALL_BENCHES),$(LARGE_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
 .PHONY: all lint test elab coverage measure mutants formal model synth place clean
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang; the top module is the file stem
+# Lint every shipped build with Verilator and slang; the top module is the file stem.
+# Verilator lints by running its whole flow with the output thrown away. Its
+# data-flow optimizer warns about nothing and takes about 40% of that time, so
+# it is turned off. Without it Verilator also reports the combinational loops
+# that the optimizer would have broken up.
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@echo "[lint] verilator -Wall rtl/$*.f"
-	@start=$$SECONDS; verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
+	@start=$$SECONDS; verilator --lint-only -Wall -fno-dfg rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
 	  echo "[lint] verilator $* clean in $$((SECONDS - start)) s"
 	@echo "[lint] slang rtl/$*.f"
 	@start=$$SECONDS; slang --quiet -f rtl/$*.f --top $* && \
@@ -97,7 +105,7 @@ place:
 
 # Prove the router properties with SymbiYosys and run the same harness in Verilator
 formal:
-	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) dv/formal/run.sh
+	BUILD_ROOT=$(BUILD) JOBS=$(FORMAL_JOBS) dv/formal/run.sh
 
 # Run the mutant table rows of the units enabled in CI
 mutants:
