@@ -12,8 +12,9 @@ BUILDS ?= $(sort $(patsubst rtl/%.f,%,$(wildcard rtl/cld_noc_*.f)))
 # Keep the compiler cache in the build folder, shared by the testbenches and mutants
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-# Start the three 8x8 testbenches first, because they take longest
-LARGE_BENCHES = top_stream top mesh_default
+# Start the network-level testbenches first, largest first, so that the
+# unit testbenches fill the cores at the end of the run
+LARGE_BENCHES = top_stream top mesh_default top_stream_small top_small mesh
 ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 TESTBENCHES ?= $(filter $(ALL_BENCHES),$(LARGE_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
