@@ -22,13 +22,9 @@ xfailed=0
 xpassed=0
 failures=()
 
-# Compile the libraries and the network-level testbenches, whose tests run
-# for minutes, at -O1 rather than the default -Os, which takes about 1.7 times
-# as long on the router and interface code. Compile the unit testbenches at
-# -O0. Verilator inlines every task call of their stimulus into one process,
-# which compiles about five times as fast at -O0, and their tests run for
-# seconds. OPT_FAST sets one level for every build.
-optimized_benches=" ${OPTIMIZED_BENCHES:-mesh mesh_default top top_small top_stream top_stream_small} "
+# Compile the generated C++ at -O1 rather than the default -Os, which takes
+# about 1.7 times as long on the router and interface code
+opt_level=${OPT_FAST:--O1}
 make_flags=""
 
 # Compile the Verilator runtime and the C models once for every testbench of
@@ -117,7 +113,7 @@ build_library() {
     fi
     keep_unchanged "$dir"
     # shellcheck disable=SC2086
-    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags OPT_FAST="${OPT_FAST:--O1}" \
+    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags OPT_FAST="$opt_level" \
         "lib${module}_prot.a" \
         >>"$dir/build.log" 2>&1; then
       tail -n 30 "$dir/build.log"
@@ -196,20 +192,37 @@ build_tb() {
   keep_unchanged "$dir"
   echo "[build] $tb verilated in $((SECONDS - verilate_start)) s," \
     "$(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
-  local level=-O0
-  case "$optimized_benches" in *" $tb "*) level=-O1 ;; esac
-  level=${OPT_FAST:-$level}
+  local file name
+
+  # Compile the files that hold a long initial process at -O0. Such a process
+  # is the stimulus with every task call inlined. It compiles about five times
+  # as fast at -O0 and runs only between clock edges. The files read the
+  # header itself, because the precompiled one is optimized.
+  : >"$dir/stimulus.mk"
+  if [ "$opt_level" != -O0 ]; then
+    for file in "$dir"/Vtb*.cpp; do
+      [ "$(awk '/^VlCoroutine .*___eval_initial__.*\{$/ { start = NR }
+                 /^}$/ && start { if (NR - start > longest) longest = NR - start; start = 0 }
+                 END { print longest + 0 }' "$file")" -gt 5000 ] || continue
+      name=$(basename "$file" .cpp)
+      printf '%s.o: override OPT_FAST = -O0\n%s.o: override VK_PCH_I_FAST = -include Vtb__pch.h\n' \
+        "$name" "$name" >>"$dir/stimulus.mk"
+    done
+  fi
+
   # Drop the objects of another optimization level, which make would keep
-  if [ "$(cat "$dir/level" 2>/dev/null)" != "$level" ]; then
+  if ! cmp -s <(echo "$opt_level"; cat "$dir/stimulus.mk") "$dir/level"; then
     rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a
-    echo "$level" >"$dir/level"
+    { echo "$opt_level"; cat "$dir/stimulus.mk"; } >"$dir/level"
   fi
   # shellcheck disable=SC2086
-  if ! make -C "$dir" -f Vtb.mk -j "$jobs" $make_flags OPT_FAST="$level" >>"$dir/build.log" 2>&1; then
+  if ! make -C "$dir" -f Vtb.mk -f stimulus.mk -j "$jobs" $make_flags OPT_FAST="$opt_level" \
+      >>"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1
   fi
-  echo "[build] $tb built at $level in $((SECONDS - start)) s"
+  echo "[build] $tb built at $opt_level, $(grep -c 'OPT_FAST' "$dir/stimulus.mk") stimulus files at -O0," \
+    "in $((SECONDS - start)) s"
 }
 
 # Run one line of a test list and record its outcome in the bench's tally
