@@ -57,8 +57,10 @@ make lint test coverage elab formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on every shipped build
-(`rtl/cld_noc_*.f`). `make test` builds and runs every testbench listed in
-`dv/*/tests.txt`, the 8x8 top-level and mesh benches included. `make coverage`
+(`rtl/cld_noc_*.f`). Verilator lints without its data-flow optimizer, which
+warns about nothing and takes about 40% of the lint time. `make test` builds
+and runs every testbench listed in `dv/*/tests.txt`, the 8x8 top-level and
+mesh benches included. `make coverage`
 merges the line and branch coverage that `make test` collects from the unit
 and small-configuration testbenches, prints it per RTL file against the 90%
 targets, and checks that a test of every cover point in the test plans passed.
@@ -75,6 +77,16 @@ from Verilator libraries that are built once per configuration
 (`dv/lib`, listed in each folder's `libraries.txt`), because Verilator
 otherwise writes the logic of every instance out separately. `USE_LIBRARIES=0`
 builds them from the RTL instead.
+
+`make test` builds the libraries first, several at once, and then builds each
+testbench once for its whole test list. The generated C++ is compiled at
+`-O1` (`OPT_FAST`), except for the files that hold a long initial process.
+Verilator inlines every task call of a testbench's stimulus into such a
+process, which compiles about five times as fast at `-O0` and runs only
+between clock edges. When ccache is installed, the testbenches share the compiled
+Verilator runtime through a cache in `build/ccache` (`USE_CCACHE=0` turns it
+off). `.ci/run` installs ccache with the other Debian packages and runs the
+proof tasks of `make formal` side by side.
 
 Outside CI, `make model` runs the Murphi models, `make synth` synthesizes one
 block (`SYNTH_DESIGN`) with the OpenROAD flow on ASAP7 and times it at the
