@@ -23,16 +23,12 @@ MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang; the top module is the file stem.
-# Verilator lints by running its whole flow with the output thrown away. Its
-# data-flow optimizer warns about nothing and takes about 40% of that time, so
-# it is turned off. Without it Verilator also reports the combinational loops
-# that the optimizer would have broken up.
+# Lint every shipped build with Verilator and slang; the top module is the file stem
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@echo "[lint] verilator -Wall rtl/$*.f"
-	@start=$$SECONDS; verilator --lint-only -Wall -fno-dfg rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
+	@start=$$SECONDS; verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
 	  echo "[lint] verilator $* clean in $$((SECONDS - start)) s"
 	@echo "[lint] slang rtl/$*.f"
 	@start=$$SECONDS; slang --quiet -f rtl/$*.f --top $* && \

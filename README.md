@@ -57,10 +57,8 @@ make lint test coverage elab formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on every shipped build
-(`rtl/cld_noc_*.f`). Verilator lints without its data-flow optimizer, which
-warns about nothing and takes about 40% of the lint time. `make test` builds
-and runs every testbench listed in `dv/*/tests.txt`, the 8x8 top-level and
-mesh benches included. `make coverage`
+(`rtl/cld_noc_*.f`). `make test` builds and runs every testbench listed in
+`dv/*/tests.txt`, the 8x8 top-level and mesh benches included. `make coverage`
 merges the line and branch coverage that `make test` collects from the unit
 and small-configuration testbenches, prints it per RTL file against the 90%
 targets, and checks that a test of every cover point in the test plans passed.
