@@ -278,10 +278,12 @@ run_bench() {
 }
 
 # Build the libraries of the listed benches first, several at once, so that
-# no bench sits idle waiting on the lock of a library another bench builds
+# no bench sits idle waiting on the lock of a library another bench builds.
+# Take each library's file list from the first bench in name order, so that
+# the library does not depend on the order the benches run in.
 prebuild_libraries() {
   local tb dir module config with_coverage wanted=" " start=$SECONDS
-  for tb in "$@"; do
+  for tb in $(printf '%s\n' "$@" | sort); do
     [ "$use_libraries" = 1 ] && [ -f "dv/$tb/libraries.txt" ] && [ -f "dv/$tb/$list_name" ] || continue
     dir="$build_root/$tb"
     mkdir -p "$dir"
