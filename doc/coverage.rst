@@ -7,14 +7,7 @@ built with ``--coverage-line`` and ``--coverage-user``, and each test writes
 its own data file to ``build/<bench>/coverage/tests/<test>.dat``. When a
 covered testbench takes the router, initiator or stream interface from a
 library, the library is built with the same options, so the mesh and the small
-top-level testbenches count the RTL inside it. Each covered testbench is built
-once, with coverage, and that build runs its whole test list.
-
-The control file ``dv/coverage/rtl_only.vlt`` turns the line and branch points
-off in every file outside ``rtl/``: the testbenches, the library shells and
-the RAM macro model. The report counts ``rtl/`` alone, so the figures do not
-change, and the testbench code compiles without the counters. SVA cover
-points and covergroups stay on in every file.
+top-level testbenches count the RTL inside it.
 
 ``make coverage`` merges the data with ``verilator_coverage``, drops the lines
 listed in ``dv/coverage/exclusions.txt``, and prints the line and branch
@@ -40,8 +33,8 @@ What is counted
 ---------------
 
 The figures count the coverage points that Verilator places in the files under
-``rtl/``. Testbench, model and library shell files carry no line or branch
-points, and the results of tests listed as known failures are left out. A line is hit when a block that
+``rtl/``. Testbench, model and library shell files are left out, and so are
+the results of tests listed as known failures. A line is hit when a block that
 contains it ran in a passing test. Verilator places line points only in
 procedural code (``always`` blocks, functions and tasks), so continuous
 assignments and instance connections are not counted, and a file made of them

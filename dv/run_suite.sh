@@ -83,7 +83,7 @@ build_library() {
   local module=$1 config=$2 rtl_list=$3 with_coverage=$4
   local dir="$library_root/${module}_$config" define=() coverage_flags=()
   [ "$config" = default ] || define=("+define+CLD_LIB_${config^^}")
-  [ "$with_coverage" = 0 ] || coverage_flags=(--coverage-line --coverage-user dv/coverage/rtl_only.vlt)
+  [ "$with_coverage" = 0 ] || coverage_flags=(--coverage-line --coverage-user)
   mkdir -p "$dir"
   (
     flock 9
@@ -169,7 +169,7 @@ build_tb() {
   rm -f "$dir/Vtb"
   if covered "$tb"; then
     with_coverage=1
-    coverage_flags=(--coverage-line --coverage-user dv/coverage/rtl_only.vlt)
+    coverage_flags=(--coverage-line --coverage-user)
   fi
   echo "[build] $tb$([ "$with_coverage" = 0 ] || echo ' with coverage')"
   bench_list "$tb" "$dir" "$with_coverage" || return 1
