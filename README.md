@@ -86,6 +86,27 @@ Verilator runtime through a cache in `build/ccache` (`USE_CCACHE=0` turns it
 off). `.ci/run` installs ccache with the other Debian packages and runs the
 proof tasks of `make formal` side by side.
 
+On two cores (`taskset -c 0,1`) of a shared machine under a load average of
+about 25 on its eight cores, the stages took the times below. The test stage
+was timed with the testbench files left out of coverage, a change that was
+taken back afterwards because it altered the order of the `top_small`
+processes, so the twelve covered testbenches now compile somewhat longer.
+
+| Stage | Time on two cores | Before these changes |
+| --- | --- | --- |
+| `make lint` | 660 s | 514 s |
+| `make test` | 2,639 s | 3,960 s |
+| `make coverage` | 3 s | 8 s |
+| `make elab` | 19 s | 33 s |
+| `make formal` | 319 s | 478 s |
+| `make mutants` | 480 s | 323 s |
+
+All six stages took 4,120 s. The lint runs the same commands as before, and
+its processes took the same processor time (373 s for the memory build). The
+first two figures of the last column were taken the same morning on the same
+loaded machine. The other four come from an earlier two-core run on a lighter
+load.
+
 Outside CI, `make model` runs the Murphi models, `make synth` synthesizes one
 block (`SYNTH_DESIGN`) with the OpenROAD flow on ASAP7 and times it at the
 slow corner, `make place` takes it through placement, and `make measure` runs
