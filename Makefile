@@ -6,12 +6,17 @@ JOBS ?= 2
 PARALLEL_BUILDS ?= 2
 MUTANT_PARALLEL ?= 4
 USE_LIBRARIES ?= 1
+FORMAL_JOBS ?= $(JOBS)
 BUILDS ?= $(sort $(patsubst rtl/%.f,%,$(wildcard rtl/cld_noc_*.f)))
 
-# Build the two 8x8 testbenches first, because they take longest
-LARGE_BENCHES = top mesh_default
+# Keep the compiler cache in the build folder, shared by the testbenches and mutants
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# Start the network-level testbenches first, largest first, so that the
+# unit testbenches fill the cores at the end of the run
+LARGE_BENCHES = top_stream top mesh_default top_stream_small top_small mesh
 ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
-TESTBENCHES ?= $(filter $(LARGE_BENCHES),$(ALL_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
+TESTBENCHES ?= $(filter $(ALL_BENCHES),$(LARGE_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))
 
 .PHONY: all lint test elab coverage measure mutants formal model synth synth-block tops place pnr gate clean
@@ -163,7 +168,7 @@ gate:
 
 # Prove the router properties with SymbiYosys and run the same harness in Verilator
 formal:
-	BUILD_ROOT=$(BUILD) JOBS=$(JOBS) dv/formal/run.sh
+	BUILD_ROOT=$(BUILD) JOBS=$(FORMAL_JOBS) dv/formal/run.sh
 
 # Run the mutant table rows of the units enabled in CI
 mutants:

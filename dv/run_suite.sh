@@ -24,7 +24,20 @@ failures=()
 
 # Compile the generated C++ at -O1 rather than the default -Os, which takes
 # about 1.7 times as long on the router and interface code
-make_flags="OPT_FAST=${OPT_FAST:--O1}"
+opt_level=${OPT_FAST:--O1}
+make_flags=""
+
+# Compile the Verilator runtime and the C models once for every testbench of
+# a run through ccache, when it is installed. The generated model code differs
+# between testbenches and rarely hits.
+if [ "${USE_CCACHE:-1}" = 1 ] && command -v ccache >/dev/null 2>&1; then
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build_root" && pwd)/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros
+  # Take the dependencies from the compiler's -MMD output, so that a miss
+  # costs no extra preprocessor run
+  export CCACHE_DEPEND=1
+  make_flags+=" OBJCACHE=ccache"
+fi
 
 # Tell whether a bench collects line and branch coverage
 covered() {
@@ -100,7 +113,8 @@ build_library() {
     fi
     keep_unchanged "$dir"
     # shellcheck disable=SC2086
-    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags "lib${module}_prot.a" \
+    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags OPT_FAST="$opt_level" \
+        "lib${module}_prot.a" \
         >>"$dir/build.log" 2>&1; then
       tail -n 30 "$dir/build.log"
       exit 1
@@ -178,12 +192,37 @@ build_tb() {
   keep_unchanged "$dir"
   echo "[build] $tb verilated in $((SECONDS - verilate_start)) s," \
     "$(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
+  local file name
+
+  # Compile the files that hold a long initial process at -O0. Such a process
+  # is the stimulus with every task call inlined. It compiles about five times
+  # as fast at -O0 and runs only between clock edges. The files read the
+  # header itself, because the precompiled one is optimized.
+  : >"$dir/stimulus.mk"
+  if [ "$opt_level" != -O0 ]; then
+    for file in "$dir"/Vtb*.cpp; do
+      [ "$(awk '/^VlCoroutine .*___eval_initial__.*\{$/ { start = NR }
+                 /^}$/ && start { if (NR - start > longest) longest = NR - start; start = 0 }
+                 END { print longest + 0 }' "$file")" -gt 5000 ] || continue
+      name=$(basename "$file" .cpp)
+      printf '%s.o: override OPT_FAST = -O0\n%s.o: override VK_PCH_I_FAST = -include Vtb__pch.h\n' \
+        "$name" "$name" >>"$dir/stimulus.mk"
+    done
+  fi
+
+  # Drop the objects of another optimization level, which make would keep
+  if ! cmp -s <(echo "$opt_level"; cat "$dir/stimulus.mk") "$dir/level"; then
+    rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a
+    { echo "$opt_level"; cat "$dir/stimulus.mk"; } >"$dir/level"
+  fi
   # shellcheck disable=SC2086
-  if ! make -C "$dir" -f Vtb.mk -j "$jobs" $make_flags >>"$dir/build.log" 2>&1; then
+  if ! make -C "$dir" -f Vtb.mk -f stimulus.mk -j "$jobs" $make_flags OPT_FAST="$opt_level" \
+      >>"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1
   fi
-  echo "[build] $tb built in $((SECONDS - start)) s"
+  echo "[build] $tb built at $opt_level, $(grep -c 'OPT_FAST' "$dir/stimulus.mk") stimulus files at -O0," \
+    "in $((SECONDS - start)) s"
 }
 
 # Run one line of a test list and record its outcome in the bench's tally
@@ -224,6 +263,7 @@ run_bench() {
     for ((i = 0; i < count; i++)); do echo "failed $tb (build)" >>"$tally"; done
     return
   fi
+  local tests_start=$SECONDS
   while read -r first rest; do
     case "$first" in
       ''|'#'*) continue ;;
@@ -234,11 +274,40 @@ run_bench() {
     # shellcheck disable=SC2086
     run_test "$tb" "$expect" "$name" $args
   done <"$list"
+  echo "[done] $tb: $(wc -l <"$tally") tests ran in $((SECONDS - tests_start)) s"
+}
+
+# Build the libraries of the listed benches first, several at once, so that
+# no bench sits idle waiting on the lock of a library another bench builds.
+# Take each library's file list from the first bench in name order, so that
+# the library does not depend on the order the benches run in.
+prebuild_libraries() {
+  local tb dir module config with_coverage wanted=" " start=$SECONDS
+  for tb in $(printf '%s\n' "$@" | sort); do
+    [ "$use_libraries" = 1 ] && [ -f "dv/$tb/libraries.txt" ] && [ -f "dv/$tb/$list_name" ] || continue
+    dir="$build_root/$tb"
+    mkdir -p "$dir"
+    expand_list "dv/$tb/tb.f" | grep -E '^(--timescale|rtl/)' >"$dir/rtl.f"
+    with_coverage=0
+    if covered "$tb"; then with_coverage=1; fi
+    while read -r module config _; do
+      case "$module" in ''|'#'*) continue ;; esac
+      # Leave a bad line to the bench, which reports it
+      case "$config" in small|default) ;; *) continue ;; esac
+      case "$wanted" in *" ${module}_$config "*) continue ;; esac
+      wanted+="${module}_$config "
+      while [ "$(jobs -rp | wc -l)" -ge "$parallel_benches" ]; do wait -n; done
+      build_library "$module" "$config" "$dir/rtl.f" "$with_coverage" &
+    done <"dv/$tb/libraries.txt"
+  done
+  wait
+  [ "$wanted" = " " ] || echo "[library] all libraries built in $((SECONDS - start)) s"
 }
 
 # Run the benches in the order given, several at once; each prints its
 # progress as it goes
 parallel_benches=${PARALLEL_BUILDS:-4}
+prebuild_libraries "$@"
 for tb in "$@"; do
   if [ ! -f "dv/$tb/$list_name" ]; then
     echo "[FAIL] $tb: no dv/$tb/$list_name"
