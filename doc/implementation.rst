@@ -264,9 +264,8 @@ run.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
-minutes after a compile of about four. The register write and read-back and
-the tile write and read-back through the region port passed. Region BREADY
-and RREADY were unknown in 117 and 119 of the 121 cycles after reset, because
-the region AXI multiplexer selects them by the unknown BID and RID while
-BVALID and RVALID are low. ``make gate`` therefore fails. Every other checked
-output was known in every cycle. The stream build has no gate-level test.
+minutes after a compile of about four. ``make gate`` passes: every checked
+output was known in every cycle from the end of reset, BREADY and RREADY
+included while the region model drove unknown IDs, and the register write
+and read-back and the tile write and read-back through the region port
+passed. The stream build has no gate-level test.
