@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
-# Run every proof in dv/formal and the random run of the harness
+# Run every proof and harness simulation of the formal folders
 set -u -o pipefail
 
 cd "$(dirname "$0")/../.."
 build_root=${BUILD_ROOT:-build}/formal
-jobs=${JOBS:-2}
+jobs=${FORMAL_JOBS:-$(nproc)}
 task_timeout=${TASK_TIMEOUT:-1200}
+sim_timeout=${SIM_TIMEOUT:-600}
 mkdir -p "$build_root"
 passed=0
 failed=0
+total_start=$SECONDS
 
 # Record one result
 report() {
@@ -23,7 +25,7 @@ report() {
 }
 
 # Check the tools
-for tool in sby yosys verilator; do
+for tool in sby yosys verilator timeout; do
   if ! command -v "$tool" >/dev/null; then
     report "$tool" fail "not found"
   fi
@@ -33,67 +35,129 @@ done
 run_task() {
   local sby_file=$1 task=$2 dir=$3 log=$4
   local start=$SECONDS
-  timeout "$task_timeout" sby -f -d "$dir" "$sby_file" "$task" >"$log" 2>&1
+  # shellcheck disable=SC2086
+  timeout "$task_timeout" sby -f -d "$dir" "$sby_file" $task >"$log" 2>&1
   echo $((SECONDS - start)) >"$dir.seconds"
 }
 
-# Start every task of every proof file, at most JOBS at a time
+# Collect the proof folders
+folders=(dv/formal)
+for folder in dv/formal_*/; do
+  [ -d "$folder" ] && folders+=("${folder%/}")
+done
+
+# Start every task of every proof file, at most FORMAL_JOBS at a time
 names=()
-for sby_file in dv/formal/*.sby; do
-  base=$(basename "$sby_file" .sby)
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^#/d;/^$/d;p}' "$sby_file" | awk '{print $1}')
-  if [ -z "$tasks" ]; then
-    report "$base" fail "no [tasks] section"
+dirs=()
+for folder in "${folders[@]}"; do
+  group=$(basename "$folder")
+  shopt -s nullglob
+  sby_files=("$folder"/*.sby)
+  shopt -u nullglob
+  if [ ${#sby_files[@]} -eq 0 ] && [ ! -f "$folder/sim.txt" ]; then
+    report "$group" fail "no proof and no sim.txt"
     continue
   fi
-  for task in $tasks; do
-    dir="$build_root/${base}_$task"
-    rm -rf "$dir" "$dir.seconds"
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-      wait -n
+  for sby_file in "${sby_files[@]}"; do
+    base=$(basename "$sby_file" .sby)
+    if grep -q '^\[tasks\]' "$sby_file"; then
+      tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^#/d;/^$/d;p}' "$sby_file" | awk '{print $1}')
+      if [ -z "$tasks" ]; then
+        report "$group/$base" fail "empty [tasks] section"
+        continue
+      fi
+    else
+      tasks=-
+    fi
+    for task in $tasks; do
+      if [ "$task" = - ]; then
+        name="$group/$base"
+        dir="$build_root/$group/$base"
+        task=""
+      else
+        name="$group/$base/$task"
+        dir="$build_root/$group/${base}_$task"
+      fi
+      mkdir -p "$build_root/$group"
+      rm -rf "$dir" "$dir.seconds"
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+        wait -n
+      done
+      echo "[run] $name"
+      run_task "$sby_file" "$task" "$dir" "$dir.log" &
+      names+=("$name")
+      dirs+=("$dir")
     done
-    echo "[run] $base/$task"
-    run_task "$sby_file" "$task" "$dir" "$dir.log" &
-    names+=("$base/$task")
   done
 done
 wait
 
 # Report each task
-for name in "${names[@]}"; do
-  dir="$build_root/${name/\//_}"
+for i in "${!names[@]}"; do
+  name=${names[$i]}
+  dir=${dirs[$i]}
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
-  detail="${status:-no status}, $(cat "$dir.seconds" 2>/dev/null || echo ?) s"
+  seconds=$(cat "$dir.seconds" 2>/dev/null || echo ?)
+  detail="${status:-no status}, $seconds s"
   if [ "$status" = PASS ]; then
     report "$name" pass "$detail"
   else
+    if [ "$seconds" != ? ] && [ "$seconds" -ge "$task_timeout" ]; then
+      detail="$detail, timed out after $task_timeout s"
+    fi
     report "$name" fail "$detail, log $dir.log"
     tail -n 5 "$dir.log"
   fi
 done
 
-# Build and run the harness in Verilator with its concurrent assertions
-sim_dir="$build_root/sim"
-mkdir -p "$sim_dir"
-echo "[build] cld_router_formal_tb"
-start=$SECONDS
-if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs "$jobs" \
-    -f dv/formal/sim.f --top-module cld_router_formal_tb -Mdir "$sim_dir" -o Vtb \
-    >"$sim_dir/build.log" 2>&1; then
-  echo "[run] cld_router_formal_tb"
+# Build and run one harness simulation
+run_sim() {
+  local folder=$1 top=$2 file_list=$3
+  shift 3
+  local group sim_dir start rc
+  group=$(basename "$folder")
+  sim_dir="$build_root/$group/sim_$top"
+  mkdir -p "$sim_dir"
+  if [ ! -f "$folder/$file_list" ]; then
+    report "$group/sim/$top" fail "file list $folder/$file_list not found"
+    return
+  fi
+  echo "[build] $group/$top"
+  start=$SECONDS
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --build-jobs "$jobs" -f "$folder/$file_list" --top-module "$top" -Mdir "$sim_dir" -o Vtb \
+      >"$sim_dir/build.log" 2>&1; then
+    report "$group/sim/$top" fail "build, log $sim_dir/build.log"
+    tail -n 20 "$sim_dir/build.log"
+    return
+  fi
+  echo "[run] $group/$top $*"
   rc=0
-  "$sim_dir/Vtb" +verilator+seed+1 >"$sim_dir/run.log" 2>&1 || rc=$?
-  if [ "$rc" -eq 0 ] && tail -n 5 "$sim_dir/run.log" | grep -qw PASS && \
+  timeout "$sim_timeout" "$sim_dir/Vtb" +verilator+seed+1 "$@" >"$sim_dir/run.log" 2>&1 || rc=$?
+  if [ "$rc" -eq 0 ] && tail -n 5 "$sim_dir/run.log" | grep -qw PASS &&
       ! grep -q "%Error" "$sim_dir/run.log"; then
-    report sim/cld_router_formal_tb pass "$((SECONDS - start)) s"
+    report "$group/sim/$top" pass "$((SECONDS - start)) s"
   else
-    report sim/cld_router_formal_tb fail "log $sim_dir/run.log"
+    report "$group/sim/$top" fail "exit $rc, log $sim_dir/run.log"
     tail -n 5 "$sim_dir/run.log"
   fi
-else
-  report sim/cld_router_formal_tb fail "build, log $sim_dir/build.log"
-  tail -n 20 "$sim_dir/build.log"
-fi
+}
 
-echo "$passed passed, $failed failed"
+# Run the simulations each folder lists
+for folder in "${folders[@]}"; do
+  [ -f "$folder/sim.txt" ] || continue
+  while read -r top file_list plusargs <&3; do
+    case "$top" in
+      '' | '#'*) continue ;;
+    esac
+    if [ -z "${file_list:-}" ]; then
+      report "$(basename "$folder")/sim.txt" fail "line without a file list: $top"
+      continue
+    fi
+    # shellcheck disable=SC2086
+    run_sim "$folder" "$top" "$file_list" ${plusargs:-}
+  done 3<"$folder/sim.txt"
+done
+
+echo "$passed passed, $failed failed in $((SECONDS - total_start)) s"
 [ "$failed" -eq 0 ]

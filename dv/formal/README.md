@@ -16,8 +16,9 @@ every proof and every harness simulation of `dv/formal/` and of each
 - A task passes only when its `status` file reads `PASS`. FAIL, ERROR,
   UNKNOWN, a missing status and a time-out all fail it. Each task has
   `TASK_TIMEOUT` seconds (default 1200) of wall time.
-- Tasks run `JOBS` at a time (default 2), each on one core, so a task
-  must not start more than one solver.
+- Tasks run `FORMAL_JOBS` at a time (default: the cores the script may
+  use, as `nproc` reports them), each on one core, so a task must not
+  start more than one solver.
 
 ## Simulations
 
