@@ -1,27 +1,28 @@
 [tasks]
-bmc
-bmc_adaptive
+credit
+packet
 
 [options]
-mode bmc
-bmc: depth 10
-bmc_adaptive: depth 9
+credit: mode prove
+credit: depth 2
+packet: mode bmc
+packet: depth 7
 
 [engines]
-abc bmc3
+credit: smtbmc yices
+packet: abc bmc3
 
 [script]
-# Let the local and east ports send, on two VCs per task
-bmc: read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_formal.sv --top cld_router_formal -G SENDERS=5'b10010 -G VCS=6'b000101
-bmc_adaptive: read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_formal.sv --top cld_router_formal -G SENDERS=5'b10010 -G VCS=6'b000011
+credit: read_slang -D FORMAL -D CHECK_CREDIT cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_formal.sv --top cld_router_formal
+packet: read_slang -D FORMAL -D CHECK_CREDIT -D CHECK_PACKET cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_formal.sv --top cld_router_formal
 prep -top cld_router_formal
 flatten
-async2sync
 
-# Fold the idle routing tables to constants
+# Replace the routing tables by free constants, as if loaded before traffic
 select -set tables c:*u_route.table_q* c:*u_route.copy_q* %u t:*dff* %i
-zinit -all @tables
-opt_dff -sat @tables
+delete @tables
+setundef -undriven -anyconst w:u_router.u_route.table_q w:u_router.u_route.copy_q
+async2sync
 opt -fast
 
 [files]

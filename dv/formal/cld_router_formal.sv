@@ -5,8 +5,9 @@ module cld_router_formal
 #(
     parameter cld_cfg_t CFG = CldDefaultCfg,
     parameter int unsigned NODE = 25,
-    parameter logic [cld_pkg::NumPorts-1:0] SENDERS = '1,
-    parameter logic [cld_pkg::NumVcs-1:0] VCS = '1
+    parameter int unsigned NEXT_NODE = 26,
+    parameter int unsigned FAR_NODE = 0,
+    parameter int unsigned TRACK_FLITS = 5
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -17,29 +18,32 @@ module cld_router_formal
     input logic          [NumPorts-1:0] send_i,
     input cld_vc_t       [NumPorts-1:0] send_vc_i,
     input logic          [NumPorts-1:0] send_tail_i,
-    input cld_route_t    [NumPorts-1:0] send_route_i,
     input cld_endpoint_t [NumPorts-1:0] send_dst_i,
+    input logic          [NumPorts-1:0] send_track_i,
 
     // Free choices of the downstream receivers
     input logic    [NumPorts-1:0] return_i,
     input cld_vc_t [NumPorts-1:0] return_vc_i,
 
-    input logic [PatienceWidth-1:0] patience_i
+    // Configuration bus, idle during traffic
+    input cld_cfgbus_req_t cfg_req_i
 );
 
   localparam logic [NumPorts-1:0] Present = port_present(CFG, NODE);
   localparam logic [NumPorts-1:0] Region = port_region(CFG, NODE);
+  localparam logic [NumPorts-1:0] Ejection = {1'b1, Region[NumDirs-1:0]};
+  localparam logic [NumDirs-1:0] RouterLinks = Present[NumDirs-1:0] & ~Region[NumDirs-1:0];
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
   localparam int unsigned LevelWidth = CreditWidth + 1;
-  localparam int unsigned SeqWidth = 2;
+  localparam int unsigned SeqWidth = 3;
+  localparam int unsigned WaitWidth = 4;
+  localparam int unsigned ExpressBound = NumPorts;
+  localparam int unsigned EscapeBound = 2 * NumPorts;
 
-  // Narrow payload; the destination stays at the low bits, where the router reads it.
-  // The upper fields tag every flit with its source and expected escape port.
+  // Narrow payload with the destination at the low bits, where the router reads it
   typedef struct packed {
+    logic tracked;
     logic [SeqWidth-1:0] seq;
-    cld_vc_t source_vc;
-    cld_port_t source_port;
-    cld_port_t escape;
     cld_endpoint_t dst;
   } tag_t;
 
@@ -54,72 +58,123 @@ module cld_router_formal
     logic [PayloadWidth-1:0] payload;
   } narrow_flit_t;
 
-  narrow_flit_t    [NumPorts-1:0]                              in_flit;
-  cld_credit_t     [NumPorts-1:0]                              in_credit;
-  narrow_flit_t    [NumPorts-1:0]                              out_flit;
-  cld_credit_t     [NumPorts-1:0]                              out_credit;
-  cld_cfgbus_req_t                                             cfg_req;
-  cld_cfgbus_rsp_t                                             cfg_rsp;
-  logic            [MaxNodes-1:0]                              dest_valid;
-  logic                                                        idle;
-  cld_route_err_t                                              route_err;
+  narrow_flit_t     [NumPorts-1:0]                              in_flit;
+  cld_credit_t      [NumPorts-1:0]                              in_credit;
+  narrow_flit_t     [NumPorts-1:0]                              out_flit;
+  cld_credit_t      [NumPorts-1:0]                              out_credit;
+  cld_cfgbus_rsp_t                                              cfg_rsp;
+  logic             [MaxNodes-1:0]                              dest_valid;
+  logic                                                         idle;
+  cld_route_err_t                                               route_err;
+
+  // Loaded tables, read where the router keeps them
+  cld_table_entry_t [MaxNodes-1:0]                              table_view;
+  cld_table_entry_t [ NumDirs-1:0][MaxNodes-1:0]                copy_view;
 
   // Upstream state per input VC
-  logic            [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] up_credit_q;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  up_open_q;
-  logic            [NumPorts-1:0][NumVcs-1:0][   SeqWidth-1:0] up_seq_q;
+  logic             [NumPorts-1:0][  NumVcs-1:0][CreditWidth-1:0] up_credit_q;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  up_open_q;
 
   // Downstream state per output VC
-  logic            [NumPorts-1:0][NumVcs-1:0][ LevelWidth-1:0] down_level_q;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  down_open_q;
-  cld_port_t       [NumPorts-1:0][NumVcs-1:0]                  down_port_q;
-  cld_vc_t         [NumPorts-1:0][NumVcs-1:0]                  down_vc_q;
-  logic            [NumPorts-1:0][NumVcs-1:0][   SeqWidth-1:0] down_seq_q;
+  logic             [NumPorts-1:0][  NumVcs-1:0][ LevelWidth-1:0] down_level_q;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  down_open_q;
 
-  // Checks, one bit per input or output VC
-  logic            [NumPorts-1:0][NumVcs-1:0]                  credit_spare;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  overflow;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  level_high;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  interleave;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  misorder;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  wrong_port;
-  logic            [NumPorts-1:0][NumVcs-1:0]                  wrong_vc;
-  logic            [NumPorts-1:0]                              vc_range;
+  // Tracked packet
+  logic                                                         track_on_q;
+  cld_port_t                                                    track_port_q;
+  cld_vc_t                                                      track_vc_q;
+  cld_endpoint_t                                                track_dst_q;
+  logic                                                         track_sunk_q;
+  logic             [SeqWidth-1:0]                              track_in_q;
+  logic                                                         track_in_done_q;
+  logic             [SeqWidth-1:0]                              track_out_q;
+  cld_port_t                                                    track_out_port_q;
+  cld_vc_t                                                      track_out_vc_q;
+  logic                                                         track_done;
+  logic                                                         track_open;
+  logic             [NumPorts-1:0]                              in_tracked;
+  logic             [NumPorts-1:0]                              in_routable;
+  cld_route_t       [NumPorts-1:0]                              in_route;
 
-  // Keep the table and the bus idle
-  always_comb begin
-    cfg_req          = '0;
-    cfg_req.patience = patience_i;
-  end
+  // Progress of escape and express heads
+  logic             [NumPorts-1:0][  NumVcs-1:0][  WaitWidth-1:0] wait_q;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  denied;
+
+  // Checks, one bit per port or VC
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  credit_spare;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  credit_high;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  overflow;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  interleave;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  grant_held;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  slow_grant;
+  logic             [NumPorts-1:0]                              vc_range;
+  logic             [NumPorts-1:0]                              wrong_port;
+  logic             [NumPorts-1:0]                              wrong_route;
+  logic             [NumPorts-1:0]                              track_bad;
+  logic                                                         track_twice;
+
+  assign table_view = u_router.u_route.table_q;
+  assign copy_view  = u_router.u_route.copy_q;
+
+  // Give the route a head has at a router, from that router's entry
+  function automatic cld_route_t route_at(cld_table_entry_t entry, cld_endpoint_t dst,
+                                          cld_node_t here, logic rsp);
+    cld_route_t route;
+    if (dst.node == here) begin
+      route = '{unroutable: 1'b0, adaptive: '0, escape: dst.port};
+    end else begin
+      route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
+      route.adaptive   = entry.adaptive;
+      route.escape     = rsp ? entry.rsp_escape : entry.req_escape;
+    end
+    return route;
+  endfunction
+
+  // Tell whether this router forwards a head with this route
+  function automatic logic forwards(cld_route_t route, logic at_dest);
+    logic escape_ok;
+    if (route.escape >= cld_port_t'(NumPorts)) begin
+      escape_ok = 1'b0;
+    end else if (at_dest) begin
+      escape_ok = Present[route.escape] && Ejection[route.escape];
+    end else begin
+      escape_ok = Present[route.escape] && !Ejection[route.escape];
+    end
+    return !route.unroutable && escape_ok && (route.adaptive & ~RouterLinks) == '0;
+  endfunction
 
   // Shape legal flits from the free choices
   always_comb begin
+    logic claimed;
+    claimed = track_on_q;
     for (int p = 0; p < NumPorts; p++) begin
-      tag_t      tag;
-      logic      head;
-      cld_port_t escape;
+      tag_t    tag;
+      logic    head;
+      logic    rsp;
+      cld_vc_t vc;
 
-      head = !up_open_q[p][send_vc_i[p]];
-      if (p == int'(PortLocal) || Region[p]) begin
-        // The table is empty, so only a head for this node gets a route.
-        escape = (send_dst_i[p].node == cld_node_t'(NODE)) ? send_dst_i[p].port : '0;
-      end else begin
-        escape = send_route_i[p].escape;
-      end
+      vc = send_vc_i[p];
+      head = !up_open_q[p][vc];
+      rsp = vc >= VcRspEscape;
 
-      tag.seq = head ? '0 : up_seq_q[p][send_vc_i[p]];
-      tag.source_vc = send_vc_i[p];
-      tag.source_port = cld_port_t'(p);
-      tag.escape = escape;
+      // Tag one packet at a time, on the lowest port that asks
+      in_tracked[p] = head ? (send_track_i[p] && !claimed) :
+          (track_on_q && !track_in_done_q && track_port_q == cld_port_t'(p) && track_vc_q == vc);
+      claimed |= send_track_i[p];
+      in_route[p] = route_at(table_view[send_dst_i[p].node], send_dst_i[p], cld_node_t'(NODE), rsp);
+      in_routable[p] = forwards(in_route[p], send_dst_i[p].node == cld_node_t'(NODE));
+
+      tag.tracked = in_tracked[p];
+      tag.seq = (in_tracked[p] && !head) ? track_in_q : '0;
       tag.dst = send_dst_i[p];
 
-      in_flit[p].valid = send_i[p] && Present[p] && SENDERS[p] && send_vc_i[p] < cld_vc_t'(NumVcs) &&
-          VCS[send_vc_i[p]] &&
-          up_credit_q[p][send_vc_i[p]] != '0;
-      in_flit[p].vc = send_vc_i[p];
+      in_flit[p].valid = send_i[p] && Present[p] && vc < cld_vc_t'(NumVcs) &&
+          up_credit_q[p][vc] != '0;
+      in_flit[p].vc = vc;
       in_flit[p].head = head;
-      in_flit[p].tail = send_tail_i[p];
-      in_flit[p].route = send_route_i[p];
+      in_flit[p].tail = send_tail_i[p] ||
+          (in_tracked[p] && tag.seq == SeqWidth'(TRACK_FLITS - 1));
+      in_flit[p].route = in_route[p];
       in_flit[p].payload = tag;
     end
   end
@@ -147,7 +202,7 @@ module cld_router_formal
       .in_credit_o(in_credit),
       .out_flit_o(out_flit),
       .out_credit_i(out_credit),
-      .cfg_req_i(cfg_req),
+      .cfg_req_i(cfg_req_i),
       .cfg_rsp_o(cfg_rsp),
       .dest_valid_o(dest_valid),
       .idle_o(idle),
@@ -159,14 +214,11 @@ module cld_router_formal
     if (!rst_ni) begin
       up_credit_q <= {(NumPorts * NumVcs) {FullCredit}};
       up_open_q   <= '0;
-      up_seq_q    <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin
           logic sent;
           logic back;
-          tag_t tag;
-          tag  = tag_t'(in_flit[p].payload);
           sent = in_flit[p].valid && in_flit[p].vc == cld_vc_t'(v);
           back = in_credit[p].valid && in_credit[p].vc == cld_vc_t'(v);
           if (sent && !back) begin
@@ -176,7 +228,6 @@ module cld_router_formal
           end
           if (sent) begin
             up_open_q[p][v] <= !in_flit[p].tail;
-            up_seq_q[p][v]  <= tag.seq + 1'b1;
           end
         end
       end
@@ -188,18 +239,13 @@ module cld_router_formal
     if (!rst_ni) begin
       down_level_q <= '0;
       down_open_q  <= '0;
-      down_port_q  <= '0;
-      down_vc_q    <= '0;
-      down_seq_q   <= '0;
     end else begin
       for (int o = 0; o < NumPorts; o++) begin
         for (int w = 0; w < NumVcs; w++) begin
           logic arrive;
           logic leave;
-          tag_t tag;
           arrive = out_flit[o].valid && out_flit[o].vc == cld_vc_t'(w);
           leave  = out_credit[o].valid && out_credit[o].vc == cld_vc_t'(w);
-          tag    = tag_t'(out_flit[o].payload);
           if (arrive && !leave) begin
             down_level_q[o][w] <= down_level_q[o][w] + 1'b1;
           end else if (leave && !arrive) begin
@@ -207,51 +253,269 @@ module cld_router_formal
           end
           if (arrive) begin
             down_open_q[o][w] <= !out_flit[o].tail;
-            down_seq_q[o][w]  <= tag.seq + 1'b1;
-            if (out_flit[o].head) begin
-              down_port_q[o][w] <= tag.source_port;
-              down_vc_q[o][w]   <= tag.source_vc;
-            end
           end
         end
       end
     end
   end
 
-  // Evaluate the checks
+  // Follow the tracked packet in and out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_on_q       <= 1'b0;
+      track_port_q     <= '0;
+      track_vc_q       <= '0;
+      track_dst_q      <= '0;
+      track_sunk_q     <= 1'b0;
+      track_in_q       <= '0;
+      track_in_done_q  <= 1'b0;
+      track_out_q      <= '0;
+      track_out_port_q <= '0;
+      track_out_vc_q   <= '0;
+    end else begin
+      // Free the tag once the packet has left or been sunk whole
+      if (track_done) begin
+        track_on_q      <= 1'b0;
+        track_in_q      <= '0;
+        track_in_done_q <= 1'b0;
+        track_out_q     <= '0;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (in_flit[p].valid && in_tracked[p]) begin
+          if (in_flit[p].head) begin
+            track_on_q   <= 1'b1;
+            track_port_q <= cld_port_t'(p);
+            track_vc_q   <= in_flit[p].vc;
+            track_dst_q  <= send_dst_i[p];
+            track_sunk_q <= !in_routable[p];
+          end
+          track_in_q      <= track_in_q + 1'b1;
+          track_in_done_q <= in_flit[p].tail;
+        end
+      end
+      for (int o = 0; o < NumPorts; o++) begin
+        tag_t tag;
+        tag = tag_t'(out_flit[o].payload);
+        if (out_flit[o].valid && tag.tracked) begin
+          track_out_q <= track_out_q + 1'b1;
+          if (out_flit[o].head) begin
+            track_out_port_q <= cld_port_t'(o);
+            track_out_vc_q   <= out_flit[o].vc;
+          end
+        end
+      end
+    end
+  end
+
+  // Count the cycles an escape or express head is refused a ready output VC
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        logic      fixed;
+        cld_port_t port;
+        cld_vc_t   vc;
+        fixed = (v != int'(VcReqAdaptive) && v != int'(VcRspAdaptive));
+        port = u_router.vc_req_port[p][v];
+        vc = u_router.vc_req_vc[p][v];
+        denied[p][v] = fixed && u_router.head_routable[p][v] && u_router.vc_req[p][v] &&
+            port < cld_port_t'(NumPorts) && vc < cld_vc_t'(NumVcs) &&
+            u_router.out_ready[port][vc] && !u_router.vc_gnt[p][v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (!u_router.head_routable[p][v] || u_router.vc_gnt[p][v]) begin
+            wait_q[p][v] <= '0;
+          end else if (denied[p][v] && wait_q[p][v] != '1) begin
+            wait_q[p][v] <= wait_q[p][v] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Evaluate the credit, grant and progress checks
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       vc_range[p] = (in_credit[p].valid && in_credit[p].vc >= cld_vc_t'(NumVcs)) ||
           (out_flit[p].valid && out_flit[p].vc >= cld_vc_t'(NumVcs));
       for (int v = 0; v < NumVcs; v++) begin
         logic arrive;
-        logic leave;
         logic express;
-        logic adaptive;
-        tag_t tag;
-        cld_vc_t class_base;
-
-        tag = tag_t'(out_flit[p].payload);
         arrive = out_flit[p].valid && out_flit[p].vc == cld_vc_t'(v);
-        leave = out_credit[p].valid && out_credit[p].vc == cld_vc_t'(v);
-        express = (tag.source_vc == VcReqExpress || tag.source_vc == VcRspExpress);
-        adaptive = (tag.source_vc == VcReqAdaptive || tag.source_vc == VcRspAdaptive);
-        class_base = (tag.source_vc >= VcRspEscape) ? VcRspEscape : VcReqEscape;
+        express = (v == int'(VcReqExpress) || v == int'(VcRspExpress));
 
-        credit_spare[p][v] = up_credit_q[p][v] > FullCredit;
-        level_high[p][v] = down_level_q[p][v] > LevelWidth'(VcDepth);
-        overflow[p][v] = arrive && !leave && down_level_q[p][v] == LevelWidth'(VcDepth);
+        credit_spare[p][v] = up_credit_q[p][v] > FullCredit ||
+            (in_credit[p].valid && in_credit[p].vc == cld_vc_t'(v) &&
+             up_credit_q[p][v] == FullCredit && !(in_flit[p].valid && in_flit[p].vc == cld_vc_t'(v)));
+        credit_high[p][v] = u_router.u_vc_alloc.credit_q[p][v] > FullCredit ||
+            down_level_q[p][v] > LevelWidth'(VcDepth);
+        overflow[p][v] = arrive && down_level_q[p][v] >= LevelWidth'(VcDepth);
+        interleave[p][v] = arrive && (out_flit[p].head == down_open_q[p][v]);
+        grant_held[p][v] = u_router.u_vc_alloc.allocated[p][v] &&
+            u_router.u_vc_alloc.busy_q[p][v];
+        slow_grant[p][v] = denied[p][v] &&
+            wait_q[p][v] >= WaitWidth'((express ? ExpressBound : EscapeBound) - 1);
+      end
+    end
+  end
 
-        interleave[p][v] = arrive && (out_flit[p].head ? down_open_q[p][v] :
-            (!down_open_q[p][v] || down_port_q[p][v] != tag.source_port ||
-             down_vc_q[p][v] != tag.source_vc));
-        misorder[p][v] = arrive && !out_flit[p].head && tag.seq != down_seq_q[p][v];
+  // Check heads against the loaded tables
+  always_comb begin
+    for (int o = 0; o < NumPorts; o++) begin
+      tag_t       tag;
+      cld_vc_t    w;
+      logic       rsp;
+      logic       adaptive;
+      logic       at_dest;
+      logic       permitted;
+      cld_route_t here;
+      cld_route_t next;
+      cld_node_t  next_node;
 
-        // Escape and express heads keep their VC and leave by the escape port
-        wrong_port[p][v] = arrive && out_flit[p].head && !adaptive && tag.escape != cld_port_t'(p);
-        wrong_vc[p][v] = arrive && out_flit[p].head &&
-            (adaptive ? (cld_vc_t'(v) != class_base && cld_vc_t'(v) != class_base + 1'b1) :
-                        cld_vc_t'(v) != tag.source_vc);
+      tag = tag_t'(out_flit[o].payload);
+      w = out_flit[o].vc;
+      rsp = w >= VcRspEscape;
+      adaptive = (w == VcReqAdaptive || w == VcRspAdaptive);
+      at_dest = tag.dst.node == cld_node_t'(NODE);
+      here = route_at(table_view[tag.dst.node], tag.dst, cld_node_t'(NODE), rsp);
+
+      // An escape or express head leaves by the escape port, an adaptive one by a permitted port
+      permitted = cld_port_t'(o) == here.escape;
+      if (adaptive && !at_dest) begin
+        permitted = o < NumDirs && here.adaptive[o%NumDirs];
+      end
+      wrong_port[o] = out_flit[o].valid && out_flit[o].head &&
+          (!forwards(here, at_dest) || !permitted);
+
+      // A head to a router carries the next router's entry, one to a sink no route
+      next_node = '0;
+      next = '0;
+      if (o < NumDirs && RouterLinks[o]) begin
+        next_node = cld_node_t'(neighbour(CFG, NODE, o));
+        next = route_at(copy_view[o][tag.dst.node], tag.dst, next_node, rsp);
+      end
+      // The rest of an unroutable entry is not defined
+      wrong_route[o] = out_flit[o].valid && out_flit[o].head &&
+          (next.unroutable ? !out_flit[o].route.unroutable : out_flit[o].route != next);
+    end
+  end
+
+  // Check the tracked packet at every output
+  assign track_done = track_on_q && track_in_done_q && (track_sunk_q || track_out_q == track_in_q);
+  assign track_open = track_out_q != '0 && !(track_in_done_q && track_out_q == track_in_q);
+
+  always_comb begin
+    logic [NumPorts-1:0] hit;
+    for (int o = 0; o < NumPorts; o++) begin
+      tag_t    tag;
+      cld_vc_t w;
+      logic    kind_ok;
+      logic    last;
+      tag = tag_t'(out_flit[o].payload);
+      w = out_flit[o].vc;
+      hit[o] = out_flit[o].valid && tag.tracked;
+
+      // Escape and express heads keep their VC, adaptive ones stay in their class
+      if (track_vc_q == VcReqAdaptive || track_vc_q == VcRspAdaptive) begin
+        kind_ok = w == track_vc_q || w == track_vc_q - 1'b1;
+      end else begin
+        kind_ok = w == track_vc_q;
+      end
+      last = track_in_done_q && tag.seq == track_in_q - 1'b1;
+
+      track_bad[o] = hit[o] && (!track_on_q || track_sunk_q || tag.seq != track_out_q ||
+          track_out_q >= track_in_q || out_flit[o].head != (tag.seq == '0) ||
+          out_flit[o].tail != last ||
+          (out_flit[o].head ? (!kind_ok || tag.dst != track_dst_q) :
+                              (cld_port_t'(o) != track_out_port_q || w != track_out_vc_q)));
+
+      // No other flit joins the open tracked packet on its output VC
+      if (out_flit[o].valid && !tag.tracked && track_open && cld_port_t'(o) == track_out_port_q &&
+          w == track_out_vc_q) begin
+        track_bad[o] = 1'b1;
+      end
+    end
+    track_twice = (hit & (hit - 1'b1)) != '0;
+  end
+
+  // Relate the harness counters to the router state, so the credit proof is inductive
+  logic [NumPorts-1:0][NumVcs-1:0] input_count_bad;
+  logic [NumPorts-1:0][NumVcs-1:0] slot_bad;
+  logic [NumPorts-1:0][NumVcs-1:0] output_count_bad;
+  logic [NumPorts-1:0]             input_register_bad;
+  logic [NumPorts-1:0]             output_register_bad;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_input_view
+    always_comb begin
+      input_register_bad[p] = (u_router.gen_input[p].u_input.in_valid_q &&
+                         u_router.gen_input[p].u_input.in_vc_q >= cld_vc_t'(NumVcs)) ||
+          (u_router.gen_input[p].u_input.credit_q.valid &&
+           u_router.gen_input[p].u_input.credit_q.vc >= cld_vc_t'(NumVcs));
+      for (int v = 0; v < NumVcs; v++) begin
+        input_register_bad[p] |= u_router.active[p][v] &&
+            (u_router.out_vc[p][v] >= cld_vc_t'(NumVcs) || u_router.out_port[p][v] >= cld_port_t'(NumPorts));
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        logic [LevelWidth-1:0] held;
+        logic [   VcDepth-1:0] read_slot;
+        logic [   VcDepth-1:0] write_slot;
+        logic [   VcDepth-1:0] expected_write;
+        logic [     VcDepth:0] front_select;
+        logic                  empty;
+
+        held = LevelWidth'(up_credit_q[p][v]) +
+            LevelWidth'(u_router.gen_input[p].u_input.level_q[v]) +
+            LevelWidth'(u_router.gen_input[p].u_input.in_valid_q &&
+                        u_router.gen_input[p].u_input.in_vc_q == cld_vc_t'(v)) +
+            LevelWidth'(u_router.gen_input[p].u_input.credit_q.valid &&
+                        u_router.gen_input[p].u_input.credit_q.vc == cld_vc_t'(v));
+        input_count_bad[p][v] = held != LevelWidth'(VcDepth);
+
+        read_slot = u_router.gen_input[p].u_input.read_slot_q[v];
+        write_slot = u_router.gen_input[p].u_input.write_slot_q[v];
+        front_select = u_router.gen_input[p].u_input.front_select_q[v];
+        empty = u_router.gen_input[p].u_input.level_q[v] == '0;
+
+        // The write slot leads the read slot by the level
+        expected_write = read_slot;
+        for (int k = 0; k < VcDepth; k++) begin
+          if (u_router.gen_input[p].u_input.level_q[v] > k) begin
+            expected_write = {expected_write[VcDepth-2:0], expected_write[VcDepth-1]};
+          end
+        end
+        slot_bad[p][v] = read_slot == '0 || (read_slot & (read_slot - 1'b1)) != '0 ||
+            write_slot == '0 || (write_slot & (write_slot - 1'b1)) != '0 ||
+            front_select != {empty, read_slot & {VcDepth{!empty}}} || write_slot != expected_write;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NumPorts; o++) begin
+      logic [NumPorts-1:0] select;
+      select = u_router.u_switch.select_q[o];
+      output_register_bad[o] = (select & (select - 1'b1)) != '0 ||
+          (u_router.u_switch.out_valid_q[o] && u_router.u_switch.out_vc_q[o] >= cld_vc_t'(NumVcs));
+      for (int p = 0; p < NumPorts; p++) begin
+        output_register_bad[o] |= select[p] && (!u_router.u_switch.switch_q[p].valid ||
+                                         u_router.u_switch.switch_q[p].vc >= cld_vc_t'(NumVcs));
+      end
+      for (int w = 0; w < NumVcs; w++) begin
+        logic [LevelWidth-1:0] held;
+        held = LevelWidth'(u_router.u_vc_alloc.credit_q[o][w]) + down_level_q[o][w] +
+            LevelWidth'(u_router.u_switch.out_valid_q[o] &&
+                        u_router.u_switch.out_vc_q[o] == cld_vc_t'(w));
+        for (int p = 0; p < NumPorts; p++) begin
+          held += LevelWidth'(select[p] && u_router.u_switch.switch_q[p].vc == cld_vc_t'(w));
+        end
+        output_count_bad[o][w] = held != LevelWidth'(VcDepth);
       end
     end
   end
@@ -272,17 +536,39 @@ module cld_router_formal
     end
   end
 
-  // Proved properties
+  // Keep the bus idle and aim heads at this node, its east neighbour and a far node.
+  // The tables themselves are free constants, set by the proof script.
+  always_comb begin
+    assume (!cfg_req_i.valid);
+    for (int p = 0; p < NumPorts; p++) begin
+      assume (send_dst_i[p].node == cld_node_t'(NODE) || send_dst_i[p].node == cld_node_t'(NEXT_NODE) ||
+              send_dst_i[p].node == cld_node_t'(FAR_NODE));
+    end
+  end
+
+  // Proved properties, chosen per task
   always_ff @(posedge clk_i) begin
     if (started_q && rst_ni) begin
+`ifdef CHECK_CREDIT
       assert (credit_spare == '0);
+      assert (credit_high == '0);
       assert (overflow == '0);
-      assert (level_high == '0);
       assert (vc_range == '0);
+      assert (grant_held == '0);
+      assert (input_count_bad == '0);
+      assert (output_count_bad == '0);
+      assert (slot_bad == '0);
+      assert (input_register_bad == '0);
+      assert (output_register_bad == '0);
+`endif
+`ifdef CHECK_PACKET
       assert (interleave == '0);
-      assert (misorder == '0);
       assert (wrong_port == '0);
-      assert (wrong_vc == '0);
+      assert (wrong_route == '0);
+      assert (track_bad == '0);
+      assert (!track_twice);
+      assert (slow_grant == '0);
+`endif
     end
   end
 `endif
@@ -292,11 +578,11 @@ module cld_router_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_spare == '0)
   else $error("cld_router_formal: credit returned upstream beyond buffer depth");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_high == '0)
+  else $error("cld_router_formal: credit count or downstream level above buffer depth");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) overflow == '0)
   else $error("cld_router_formal: flit sent to a full downstream VC");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) level_high == '0)
-  else $error("cld_router_formal: downstream level above depth");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) vc_range == '0)
   else $error("cld_router_formal: flit or credit on a VC that does not exist");
@@ -304,14 +590,23 @@ module cld_router_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) interleave == '0)
   else $error("cld_router_formal: packets interleaved on an output VC");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) misorder == '0)
-  else $error("cld_router_formal: flit lost, repeated or reordered in a packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_held == '0)
+  else $error("cld_router_formal: output VC granted while held");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) wrong_port == '0)
-  else $error("cld_router_formal: escape or express head left by another port");
+  else $error("cld_router_formal: head left by a port its loaded entry does not name");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wrong_vc == '0)
-  else $error("cld_router_formal: head changed VC kind or class");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wrong_route == '0)
+  else $error("cld_router_formal: head carries a route other than the next router's entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_bad == '0)
+  else $error("cld_router_formal: tracked packet lost, repeated, reordered or interleaved");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !track_twice)
+  else $error("cld_router_formal: tracked flit left by two ports at once");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slow_grant == '0)
+  else $error("cld_router_formal: head refused a ready output VC past the arbitration bound");
 `endif
 
 endmodule

@@ -8,3 +8,5 @@ rtl/router/cld_sw_alloc_xbar.sv
 rtl/router/cld_router.sv
 dv/formal/cld_router_formal.sv
 dv/formal/cld_router_formal_tb.sv
+dv/formal/cld_router_checker.sv
+dv/router/cld_router_bind.sv

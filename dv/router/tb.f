@@ -14,3 +14,5 @@ rtl/router/cld_vc_alloc.sv
 rtl/router/cld_sw_alloc_xbar.sv
 rtl/router/cld_router.sv
 dv/router/cld_router_tb.sv
+dv/formal/cld_router_checker.sv
+dv/router/cld_router_bind.sv
