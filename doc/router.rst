@@ -333,6 +333,13 @@ served at their last meeting, so each input port presents at most one
 requester per output VC. Express and best-effort heads never ask for the same
 output VC, so the express priority is applied in switch allocation only.
 
+Age arbitration bounds the wait of a head whose output VC is fixed. Count the
+cycles in which an escape or express head at the front of its VC requests an
+output VC that is free and has a credit: the head is granted by the fifth such
+cycle on an express VC and by the tenth on an escape VC, because each of the
+other four input ports wins the VC at most once before it, twice for an escape
+VC, where the adaptive head of its own port falling back takes one turn.
+
 The arbiters of all 30 output VCs have the same size, so they are built as one
 ``cld_arb_bank`` with an age bit per output VC in each pair of input ports.
 This keeps the router small to elaborate. An output VC is grantable as
