@@ -87,6 +87,7 @@ module cld_router_formal
   logic                                                         track_sunk_q;
   logic             [SeqWidth-1:0]                              track_in_q;
   logic                                                         track_in_done_q;
+  logic                                                         track_quiet_q;
   logic             [SeqWidth-1:0]                              track_out_q;
   cld_port_t                                                    track_out_port_q;
   cld_vc_t                                                      track_out_vc_q;
@@ -269,10 +270,15 @@ module cld_router_formal
       track_sunk_q     <= 1'b0;
       track_in_q       <= '0;
       track_in_done_q  <= 1'b0;
+      track_quiet_q    <= 1'b0;
       track_out_q      <= '0;
       track_out_port_q <= '0;
       track_out_vc_q   <= '0;
     end else begin
+      if (track_in_done_q) begin
+        track_quiet_q <= 1'b1;
+      end
+
       // Free the tag once the packet has left or been sunk whole
       if (track_done) begin
         track_on_q      <= 1'b0;
@@ -291,6 +297,7 @@ module cld_router_formal
           end
           track_in_q      <= track_in_q + 1'b1;
           track_in_done_q <= in_flit[p].tail;
+          track_quiet_q   <= 1'b0;
         end
       end
       for (int o = 0; o < NumPorts; o++) begin
@@ -408,7 +415,9 @@ module cld_router_formal
   end
 
   // Check the tracked packet at every output
-  assign track_done = track_on_q && track_in_done_q && (track_sunk_q || track_out_q == track_in_q);
+  // A sunk packet has gone once the router reports idle for a cycle after its tail arrived
+  assign track_done = track_on_q && track_in_done_q &&
+      (track_sunk_q ? idle && track_quiet_q : track_out_q == track_in_q);
   assign track_open = track_out_q != '0 && !(track_in_done_q && track_out_q == track_in_q);
 
   always_comb begin
@@ -459,6 +468,7 @@ module cld_router_formal
           (u_router.gen_input[p].u_input.credit_q.valid &&
            u_router.gen_input[p].u_input.credit_q.vc >= cld_vc_t'(NumVcs));
       for (int v = 0; v < NumVcs; v++) begin
+        input_register_bad[p] |= u_router.gen_input[p].u_input.state_q[v] == 2'd3;
         input_register_bad[p] |= u_router.active[p][v] &&
             (u_router.out_vc[p][v] >= cld_vc_t'(NumVcs) || u_router.out_port[p][v] >= cld_port_t'(NumPorts));
       end
@@ -497,6 +507,36 @@ module cld_router_formal
     end
   end
 
+  // Keep the registered credit ranking of port selection a strict order. It is all zero in
+  // the first cycle after reset, when no input VC holds a flit yet.
+  logic rank_bad;
+  logic ranked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ranked_q <= 1'b0;
+    end else begin
+      ranked_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    rank_bad = 1'b0;
+    for (int w = 0; w < NumVcs; w++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int other = o + 1; other < NumPorts; other++) begin
+          rank_bad |= ranked_q && u_router.u_route.sel_beats_q[w][o][other] ==
+              u_router.u_route.sel_beats_q[w][other][o];
+        end
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        rank_bad |= !ranked_q && up_credit_q[p][v] != FullCredit;
+      end
+    end
+  end
+
   always_comb begin
     for (int o = 0; o < NumPorts; o++) begin
       logic [NumPorts-1:0] select;
@@ -516,6 +556,177 @@ module cld_router_formal
           held += LevelWidth'(select[p] && u_router.u_switch.switch_q[p].vc == cld_vc_t'(w));
         end
         output_count_bad[o][w] = held != LevelWidth'(VcDepth);
+      end
+    end
+  end
+
+  // Follow packets through the buffers and pipeline registers, so the packet proof is inductive
+  localparam int unsigned Entries = VcDepth + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic head;
+    logic tail;
+    cld_route_t route;
+    tag_t tag;
+  } entry_t;
+
+  entry_t    [NumPorts-1:0][NumVcs-1:0][Entries-1:0] stream;
+  logic      [NumPorts-1:0][NumVcs-1:0]              head_unsent;
+  logic      [NumPorts-1:0][NumVcs-1:0]              frame_bad;
+  logic      [NumPorts-1:0][NumVcs-1:0]              holder_bad;
+  logic      [NumPorts-1:0][NumVcs-1:0]              chain_bad;
+  logic      [NumPorts-1:0]                          switch_bad;
+
+  // Tell whether a head of class rsp to dst may take output VC w on port o
+  function automatic logic permits(cld_table_entry_t entry, cld_endpoint_t dst, int o,
+                                   cld_vc_t w);
+    cld_route_t here;
+    logic       at_dest;
+    logic       permitted;
+    at_dest = dst.node == cld_node_t'(NODE);
+    here = route_at(entry, dst, cld_node_t'(NODE), w >= VcRspEscape);
+    permitted = cld_port_t'(o) == here.escape;
+    if ((w == VcReqAdaptive || w == VcRspAdaptive) && !at_dest) begin
+      permitted = o < NumDirs && here.adaptive[o%NumDirs];
+    end
+    return forwards(here, at_dest) && permitted && w < cld_vc_t'(NumVcs);
+  endfunction
+
+  // Tell whether output VC w is of a kind input VC v may take
+  function automatic logic kind_fits(int v, cld_vc_t w);
+    if (v == int'(VcReqAdaptive) || v == int'(VcRspAdaptive)) begin
+      return w == cld_vc_t'(v) || w == cld_vc_t'(v - 1);
+    end
+    return w == cld_vc_t'(v);
+  endfunction
+
+  // Give the route the input stage stores beside a head
+  function automatic cld_route_t stored_route(cld_endpoint_t dst, logic rsp);
+    cld_route_t route;
+    route = route_at(table_view[dst.node], dst, cld_node_t'(NODE), rsp);
+    route.unroutable = !forwards(route, dst.node == cld_node_t'(NODE));
+    return route;
+  endfunction
+
+  // Give the route the lookahead puts on a head leaving by port o
+  function automatic cld_route_t next_route(cld_endpoint_t dst, int o, logic rsp);
+    if (o < NumDirs && RouterLinks[o%NumDirs]) begin
+      return route_at(copy_view[o%NumDirs][dst.node], dst, cld_node_t'(neighbour(CFG, NODE, o)),
+                      rsp);
+    end
+    return '0;
+  endfunction
+
+  // Line up the flits of every input VC, oldest first
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_stream
+    always_comb begin
+      logic [1:0] read_index;
+      for (int v = 0; v < NumVcs; v++) begin
+        read_index = '0;
+        for (int slot = 0; slot < VcDepth; slot++) begin
+          if (u_router.gen_input[p].u_input.read_slot_q[v][slot]) read_index = 2'(slot);
+        end
+        for (int k = 0; k < Entries; k++) begin
+          narrow_flit_t flit;
+          logic [1:0]   slot;
+          slot = read_index + 2'(k);
+          flit = u_router.gen_input[p].u_input.storage_q[v][slot];
+          stream[p][v][k].valid = k < u_router.gen_input[p].u_input.level_q[v];
+          if (k == u_router.gen_input[p].u_input.level_q[v]) begin
+            flit = u_router.gen_input[p].u_input.in_data_q;
+            flit.head = u_router.gen_input[p].u_input.in_head_q;
+            flit.tail = u_router.gen_input[p].u_input.in_tail_q;
+            stream[p][v][k].valid = u_router.gen_input[p].u_input.in_valid_q &&
+                u_router.gen_input[p].u_input.in_vc_q == cld_vc_t'(v);
+          end
+          stream[p][v][k].head  = flit.head;
+          stream[p][v][k].tail  = flit.tail;
+          stream[p][v][k].route = flit.route;
+          stream[p][v][k].tag   = tag_t'(flit.payload);
+        end
+      end
+    end
+  end
+
+  // Check the framing of every input VC against its state
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        entry_t front;
+        logic   open;
+        logic   idle_vc;
+        front = stream[p][v][0];
+        idle_vc = !u_router.active[p][v] && !u_router.sink[p][v];
+        head_unsent[p][v] = front.valid && front.head;
+        frame_bad[p][v] = front.valid && (idle_vc ? !front.head : u_router.sink[p][v] && front.head);
+        open = !idle_vc;
+        for (int k = 0; k < Entries; k++) begin
+          if (stream[p][v][k].valid) begin
+            if (k > 0) begin
+              frame_bad[p][v] |= !stream[p][v][k-1].valid ||
+                  stream[p][v][k].head != stream[p][v][k-1].tail;
+            end
+            if (stream[p][v][k].head) begin
+              frame_bad[p][v] |= stream[p][v][k].route !=
+                  stored_route(stream[p][v][k].tag.dst, v >= int'(VcRspEscape));
+            end
+            open = !stream[p][v][k].tail;
+          end
+        end
+        frame_bad[p][v] |= open != up_open_q[p][v];
+
+        // An active VC holds a permitted output VC of its kind
+        holder_bad[p][v] = u_router.active[p][v] &&
+            (!u_router.u_vc_alloc.busy_q[u_router.out_port[p][v]][u_router.out_vc[p][v]] ||
+             !kind_fits(v, u_router.out_vc[p][v]) ||
+             (head_unsent[p][v] && !permits(table_view[front.tag.dst.node], front.tag.dst,
+                                            int'(u_router.out_port[p][v]), u_router.out_vc[p][v])));
+      end
+    end
+  end
+
+  // Check every output VC from its downstream buffer back to its holder
+  always_comb begin
+    switch_bad = '0;
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        int   holders;
+        logic unsent;
+        logic open;
+        holders = 0;
+        unsent = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (u_router.active[p][v] && u_router.out_port[p][v] == cld_port_t'(o) &&
+                u_router.out_vc[p][v] == cld_vc_t'(w)) begin
+              holders++;
+              unsent |= head_unsent[p][v];
+            end
+          end
+        end
+        chain_bad[o][w] = holders != int'(u_router.u_vc_alloc.busy_q[o][w]);
+
+        open = down_open_q[o][w];
+        if (u_router.u_switch.out_valid_q[o] && u_router.u_switch.out_vc_q[o] == cld_vc_t'(w)) begin
+          chain_bad[o][w] |= u_router.u_switch.out_head_q[o] == open;
+          open = !u_router.u_switch.out_tail_q[o];
+        end
+        for (int p = 0; p < NumPorts; p++) begin
+          narrow_flit_t flit;
+          tag_t         tag;
+          flit = u_router.u_switch.switch_q[p];
+          tag  = tag_t'(flit.payload);
+          if (u_router.u_switch.select_q[o][p] && flit.vc == cld_vc_t'(w)) begin
+            chain_bad[o][w] |= flit.head == open;
+            open = !flit.tail;
+            if (flit.head) begin
+              switch_bad[p] |= !permits(table_view[tag.dst.node], tag.dst, o, flit.vc) ||
+                  u_router.next_route[p] != next_route(tag.dst, o, flit.vc >= VcRspEscape);
+            end
+          end
+        end
+        chain_bad[o][w] |= open != (u_router.u_vc_alloc.busy_q[o][w] && !unsent);
       end
     end
   end
@@ -547,7 +758,7 @@ module cld_router_formal
   end
 
   // Proved properties, chosen per task
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (started_q && rst_ni) begin
 `ifdef CHECK_CREDIT
       assert (credit_spare == '0);
@@ -555,18 +766,31 @@ module cld_router_formal
       assert (overflow == '0);
       assert (vc_range == '0);
       assert (grant_held == '0);
+`endif
+`ifdef CHECK_FRAME
+      assert (interleave == '0);
+      assert (wrong_port == '0);
+      assert (wrong_route == '0);
+`endif
+`ifdef INDUCTION
       assert (input_count_bad == '0);
       assert (output_count_bad == '0);
       assert (slot_bad == '0);
       assert (input_register_bad == '0);
       assert (output_register_bad == '0);
+      assert (!rank_bad);
+`ifdef CHECK_FRAME
+      assert (frame_bad == '0);
+      assert (holder_bad == '0);
+      assert (chain_bad == '0);
+      assert (switch_bad == '0);
 `endif
-`ifdef CHECK_PACKET
-      assert (interleave == '0);
-      assert (wrong_port == '0);
-      assert (wrong_route == '0);
+`endif
+`ifdef CHECK_TRACK
       assert (track_bad == '0);
       assert (!track_twice);
+`endif
+`ifdef CHECK_PROGRESS
       assert (slow_grant == '0);
 `endif
     end
@@ -607,6 +831,21 @@ module cld_router_formal
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) slow_grant == '0)
   else $error("cld_router_formal: head refused a ready output VC past the arbitration bound");
+
+  // Induction invariants
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   input_count_bad == '0 && output_count_bad == '0 && slot_bad == '0 &&
+                   input_register_bad == '0 && output_register_bad == '0 && !rank_bad)
+  else $error("cld_router_formal: credit invariant broken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_bad == '0)
+  else $error("cld_router_formal: input VC framing invariant broken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) holder_bad == '0 && chain_bad == '0)
+  else $error("cld_router_formal: output VC holder invariant broken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_bad == '0)
+  else $error("cld_router_formal: switch register invariant broken");
 `endif
 
 endmodule

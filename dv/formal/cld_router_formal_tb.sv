@@ -77,8 +77,8 @@ module cld_router_formal_tb;
     repeat (2) @(posedge clk);
   endtask
 
-  // Draw free inputs after every rising edge
-  task automatic draw();
+  // Draw free inputs after every rising edge; a quiet phase lets the router drain
+  task automatic draw(bit quiet);
     int unsigned targets[Destinations] = '{Node, NextNode, FarNode};
     for (int p = 0; p < NumPorts; p++) begin
       send[p] = ($urandom_range(3) != 0);
@@ -92,6 +92,20 @@ module cld_router_formal_tb;
       return_vc[p] = cld_vc_t'($urandom_range(NumVcs - 1));
     end
     cfg_req.patience = PatienceWidth'($urandom_range(8));
+    // Close open packets and return credits, so a sunk tracked packet can be let go
+    if (quiet) begin
+      return_credit = '1;
+      for (int p = 0; p < NumPorts; p++) begin
+        send[p] = 1'b0;
+        for (int v = NumVcs - 1; v >= 0; v--) begin
+          if (u_harness.up_open_q[p][v]) begin
+            send[p] = 1'b1;
+            send_vc[p] = cld_vc_t'(v);
+            send_tail[p] = 1'b1;
+          end
+        end
+      end
+    end
   endtask
 
   // Count flits leaving the router
@@ -130,7 +144,7 @@ module cld_router_formal_tb;
     $display("cld_router_formal_tb: tables loaded, running %0d cycles", Cycles);
     for (int c = 0; c < Cycles; c++) begin
       @(posedge clk);
-      #1 draw();
+      #1 draw(c % 1000 >= 800);
       if (c % 5000 == 4999) begin
         $display("cld_router_formal_tb: cycle %0d, %0d flits out, %0d tracked", c + 1, flits_out,
                  tracked_out);
