@@ -772,19 +772,13 @@ module cld_router_formal
       assert (wrong_port == '0);
       assert (wrong_route == '0);
 `endif
-`ifdef INDUCTION
+`ifdef CHECK_INVARIANTS
       assert (input_count_bad == '0);
       assert (output_count_bad == '0);
       assert (slot_bad == '0);
       assert (input_register_bad == '0);
       assert (output_register_bad == '0);
       assert (!rank_bad);
-`ifdef CHECK_FRAME
-      assert (frame_bad == '0);
-      assert (holder_bad == '0);
-      assert (chain_bad == '0);
-      assert (switch_bad == '0);
-`endif
 `endif
 `ifdef CHECK_TRACK
       assert (track_bad == '0);

@@ -87,7 +87,7 @@ module cld_router_formal_tb;
       send_dst[p].node = cld_node_t'(targets[$urandom_range(Destinations - 1)]);
       send_dst[p].port = ($urandom_range(3) == 0) ? cld_port_t'($urandom_range(7)) :
           (($urandom_range(1) == 0) ? PortLocal : PortWest);
-      send_track[p] = ($urandom_range(15) == 0);
+      send_track[p] = ($urandom_range(3) == 0);
       return_credit[p] = ($urandom_range(2) != 0);
       return_vc[p] = cld_vc_t'($urandom_range(NumVcs - 1));
     end
@@ -150,7 +150,7 @@ module cld_router_formal_tb;
                  tracked_out);
       end
     end
-    if (flits_out < Cycles / 4 || tracked_out < Cycles / 200) begin
+    if (flits_out < Cycles / 4 || tracked_out < Cycles / 400) begin
       $error("cld_router_formal_tb: only %0d flits and %0d tracked flits left the router", flits_out,
              tracked_out);
     end

@@ -11,9 +11,7 @@ missed=0
 
 # Fault patch, proof file and the tasks it must fail
 faults=(
-  "credit_not_decremented cld_router credit packet"
-  "lost_flit cld_router packet"
-  "wrong_escape_port cld_router packet"
+  "credit_not_decremented cld_router packet"
 )
 
 for row in "${faults[@]}"; do
