@@ -66,12 +66,18 @@ module cld_router_checker
   assign neighbour_id[PortSouth] = node_id_i - cld_node_t'(CFG.mesh_x);
   assign neighbour_id[PortWest] = node_id_i - cld_node_t'(1);
 
+  // Compare the routing fields of two routes
+  function automatic logic same_route(cld_route_t a, cld_route_t b);
+    return a.unroutable == b.unroutable && a.adaptive == b.adaptive && a.escape == b.escape;
+  endfunction
+
   // Give the route a head has at a router, from that router's entry
   function automatic cld_route_t route_at(cld_table_entry_t entry, cld_endpoint_t dst,
                                           cld_node_t here, logic rsp);
     cld_route_t route;
+    route = '0;
     if (dst.node == here) begin
-      route = '{unroutable: 1'b0, adaptive: '0, escape: dst.port};
+      route.escape = dst.port;
     end else begin
       route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
       route.adaptive   = entry.adaptive;
@@ -202,7 +208,7 @@ module cld_router_checker
         next = route_at(copy_q[o%NumDirs][dst.node], dst, neighbour_id[o%NumDirs], rsp);
       end
       wrong_route[o] = out_flit_o[o].valid && out_flit_o[o].head &&
-          (next.unroutable ? !out_flit_o[o].route.unroutable : out_flit_o[o].route != next);
+          (next.unroutable ? !out_flit_o[o].route.unroutable : !same_route(out_flit_o[o].route, next));
     end
   end
 

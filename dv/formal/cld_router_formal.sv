@@ -117,12 +117,18 @@ module cld_router_formal
   assign table_view = u_router.u_route.table_q;
   assign copy_view  = u_router.u_route.copy_q;
 
+  // Compare the routing fields of two routes
+  function automatic logic same_route(cld_route_t a, cld_route_t b);
+    return a.unroutable == b.unroutable && a.adaptive == b.adaptive && a.escape == b.escape;
+  endfunction
+
   // Give the route a head has at a router, from that router's entry
   function automatic cld_route_t route_at(cld_table_entry_t entry, cld_endpoint_t dst,
                                           cld_node_t here, logic rsp);
     cld_route_t route;
+    route = '0;
     if (dst.node == here) begin
-      route = '{unroutable: 1'b0, adaptive: '0, escape: dst.port};
+      route.escape = dst.port;
     end else begin
       route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
       route.adaptive   = entry.adaptive;
@@ -410,7 +416,7 @@ module cld_router_formal
       end
       // The rest of an unroutable entry is not defined
       wrong_route[o] = out_flit[o].valid && out_flit[o].head &&
-          (next.unroutable ? !out_flit[o].route.unroutable : out_flit[o].route != next);
+          (next.unroutable ? !out_flit[o].route.unroutable : !same_route(out_flit[o].route, next));
     end
   end
 
@@ -668,8 +674,8 @@ module cld_router_formal
                   stream[p][v][k].head != stream[p][v][k-1].tail;
             end
             if (stream[p][v][k].head) begin
-              frame_bad[p][v] |= stream[p][v][k].route !=
-                  stored_route(stream[p][v][k].tag.dst, v >= int'(VcRspEscape));
+              frame_bad[p][v] |= !same_route(stream[p][v][k].route,
+                  stored_route(stream[p][v][k].tag.dst, v >= int'(VcRspEscape)));
             end
             open = !stream[p][v][k].tail;
           end
@@ -722,7 +728,7 @@ module cld_router_formal
             open = !flit.tail;
             if (flit.head) begin
               switch_bad[p] |= !permits(table_view[tag.dst.node], tag.dst, o, flit.vc) ||
-                  u_router.next_route[p] != next_route(tag.dst, o, flit.vc >= VcRspEscape);
+                  !same_route(u_router.next_route[p], next_route(tag.dst, o, flit.vc >= VcRspEscape));
             end
           end
         end
