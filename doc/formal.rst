@@ -14,8 +14,9 @@ You run every proof with ``make formal``, which calls ``dv/formal/run.sh``.
 The script runs, from the repository root, every task of every ``.sby`` file
 in ``dv/formal`` and in each ``dv/formal_*`` folder, at most one task per core
 at a time. It then builds and runs the Verilator simulations that each folder
-lists in its ``sim.txt``. The conventions for a proof folder are given in
-``dv/formal/README.md``.
+lists in its ``sim.txt``, one per line as the top module, a file list named
+from the folder and any plusargs. A simulation passes when it exits with
+status 0, prints ``PASS`` near its end and logs no ``%Error``.
 
 Each task and simulation is reported on one line with its wall time, and the
 script ends with a line such as ``5 passed, 0 failed in 420 s``. A task that
@@ -69,6 +70,8 @@ which has the same effect as assumptions on those inputs.
    * - Routes
      - A head from a neighbour carries the route that the upstream lookahead
        reads from its copy of this router's table for the head's destination.
+       Route fields other than the valid, adaptive and escape fields are zero,
+       and the checks compare only those three.
    * - Reset
      - Reset is asserted in the first cycle and never again.
 
