@@ -186,11 +186,11 @@ beside the properties, so the bounded task also checks them from reset:
 - The registered credit ranking of port selection is a strict order, except
   in the first cycle after reset, when every input VC is still empty.
 
-The depth of the bounded task is what fits the time of ``make formal``. Each
-added step costs about five times the one before it, and seven steps took
-more than ten minutes. Six steps let a head sent in the first cycle after
-reset reach the output link in the fourth and a two-flit packet cross
-whole. They do not reach a full VC buffer, nor a five-flit packet crossing it
+The depth of the bounded task is what fits the time of ``make formal``. In
+these runs each added step cost about five times the one before it, so seven
+steps would take well over ten minutes. Six steps let a head sent in the
+first step after reset reach the output link in the fourth, and a two-flit
+packet cross whole. They do not reach a full VC buffer, nor a five-flit packet crossing it
 with its credits back, which need about 14 steps, so the delivery, routing
 and progress properties are not proved to the depth the requirements ask
 for. The planted faults below show the cost: a lost body flit is not found
@@ -204,9 +204,9 @@ output VC of a kind it may take (a permitted one while its head is unsent),
 each busy output VC has exactly one holder, the head and tail marks of the
 flits in flight agree with the downstream packet state, and a head in a
 switch register has a permitted output and the next router's route. With
-these, k-induction at k = 1 and k = 2, with yices and with bitwuzla, ran for
-more than ten minutes without an answer, so no such task is part of
-``make formal``. The invariants stay in the harness and are checked by
+these, k-induction at k = 1 with bitwuzla and at k = 2 with yices ran for
+more than ten minutes without an answer and was stopped, so no such task is
+part of ``make formal``. The invariants stay in the harness and are checked by
 concurrent assertions in its simulation.
 
 Simulation of the same properties
