@@ -566,7 +566,9 @@ module cld_router_formal
     end
   end
 
-  // Follow packets through the buffers and pipeline registers, so the packet proof is inductive
+  // Follow packets through the buffers and pipeline registers
+  // These invariants did not close an induction in the time of make formal, so only the
+  // harness simulation checks them.
   localparam int unsigned Entries = VcDepth + 1;
 
   typedef struct packed {
