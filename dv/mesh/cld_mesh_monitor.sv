@@ -103,6 +103,7 @@ module cld_mesh_monitor
   bit [NumPorts-1:0] present[Nodes];
   bit [NumPorts-1:0] facing_region[Nodes];
   bit [NumPorts-1:0] port_sent[Nodes];
+  bit [NumPorts-1:0] port_sent_express[Nodes];
 
   function automatic void complain(string message);
     mismatches++;
@@ -289,6 +290,8 @@ module cld_mesh_monitor
 
   // Find express front flits that could have used an output which a
   // best-effort flit took in the same allocation cycle
+  // Skip an input port that sent an express flit in that cycle, because an input
+  // sends one flit per cycle and the two express flits rank by age.
   function automatic void check_express_priority(longint now);
     longint at = now - 2;
     for (int n = 0; n < node_limit; n++) begin
@@ -302,6 +305,7 @@ module cld_mesh_monitor
             if (input_queue[n][p][vc].size() == 0) continue;
             front = input_queue[n][p][vc][0];
             if (front.arrive + 1 > at || front_since[n][p][vc] > at) continue;
+            if (port_sent_express[n][p]) continue;
             if (!could_use(n, p, vc, front, o, at)) continue;
             express_passed++;
             if (express_passed <= 10 && tracks.exists(front.id)) tracks[front.id].flagged = 1'b1;
@@ -522,6 +526,7 @@ module cld_mesh_monitor
     front = input_queue[node][in_port][in_vc].pop_front();
     front_since[node][in_port][in_vc] = cycle_i - 1;
     port_sent[node][in_port] = 1'b1;
+    if (in_vc % 3 == KindExpress) port_sent_express[node][in_port] = 1'b1;
     if (front.id != id || front.head != flit.head || front.tail != flit.tail) begin
       complain($sformatf("router %s sent packet %0d out of its input VC order", node_name(node), id
                ));
@@ -702,6 +707,7 @@ module cld_mesh_monitor
 
       // Take departures from the input VCs
       foreach (port_sent[n]) port_sent[n] = '0;
+      foreach (port_sent_express[n]) port_sent_express[n] = '0;
       for (int n = 0; n < node_limit; n++) begin
         if (!node_live(CFG, n)) continue;
         for (int p = 0; p < port_limit; p++) begin
