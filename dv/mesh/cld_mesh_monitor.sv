@@ -288,10 +288,26 @@ module cld_mesh_monitor
     end
   endfunction
 
+  // Tell whether the front flit of an express VC could have left on an output
+  // in allocation cycle at, on any output when port is negative
+  function automatic bit express_ready(int node, int in_port, int vc, int port, longint at);
+    queued_flit_t front;
+    if (input_queue[node][in_port][vc].size() == 0) return 1'b0;
+    front = input_queue[node][in_port][vc][0];
+    if (front.arrive + 1 > at || front_since[node][in_port][vc] > at) return 1'b0;
+    for (int o = 0; o < port_limit; o++) begin
+      if (port >= 0 && o != port) continue;
+      if (present[node][o] && could_use(node, in_port, vc, front, o, at)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Find express front flits that could have used an output which a
   // best-effort flit took in the same allocation cycle
-  // Skip an input port that sent an express flit in that cycle, because an input
-  // sends one flit per cycle and the two express flits rank by age.
+  // Only an express flit that was the sole express candidate of its input port
+  // and of its output VC counts. Otherwise the allocators may have given the
+  // input port or the output VC to the other express flit by age, which the
+  // links do not show until a cycle later.
   function automatic void check_express_priority(longint now);
     longint at = now - 2;
     for (int n = 0; n < node_limit; n++) begin
@@ -302,11 +318,19 @@ module cld_mesh_monitor
         for (int p = 0; p < port_limit; p++) begin
           for (int vc = KindExpress; vc < vc_limit; vc += 3) begin
             queued_flit_t front;
-            if (input_queue[n][p][vc].size() == 0) continue;
+            bit rival = 1'b0;
+            if (!express_ready(n, p, vc, o, at)) continue;
+
+            // Skip an input port whose other express VC sent or could send
+            if (port_sent_express[n][p] || express_ready(n, p, (vc + 3) % NumVcs, -1, at)) continue;
+
+            // Skip an output VC that an express head of another input could take
+            for (int q = 0; q < port_limit; q++) begin
+              if (q != p && express_ready(n, q, vc, o, at)) rival = 1'b1;
+            end
+            if (rival) continue;
+
             front = input_queue[n][p][vc][0];
-            if (front.arrive + 1 > at || front_since[n][p][vc] > at) continue;
-            if (port_sent_express[n][p]) continue;
-            if (!could_use(n, p, vc, front, o, at)) continue;
             express_passed++;
             if (express_passed <= 10 && tracks.exists(front.id)) tracks[front.id].flagged = 1'b1;
             if (express_passed <= 10) begin
