@@ -410,8 +410,21 @@ rank requests in this order, with the oldest winning within a rank:
    packet being sunk;
 3. speculative best-effort heads.
 
-An arbiter's age order is only updated by a grant that is used. Express flits
-therefore win over best-effort flits in every switch cycle.
+An arbiter's age order is only updated by a grant that is used. A best-effort
+flit therefore never wins an input or output arbiter against an express flit.
+Because the allocators are separable, a best-effort flit can still take an
+output while an express flit that has a credit for it waits, in two cases:
+
+- the other express VC of the same input port won the input arbiter, because
+  an input port sends one flit per cycle. That flit is sent, or it loses its
+  own output to an express flit of another input.
+- the express VC of that output was granted in an earlier cycle to an express
+  head of another input, which was not sent with the grant because switch
+  allocation chose a different head. That head holds the VC and is sent in a
+  later cycle.
+
+An express flit that is the only express candidate of its input port and of
+its output VC is never passed by a best-effort flit.
 
 Idle and drain
 --------------
