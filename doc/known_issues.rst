@@ -9,12 +9,7 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-- ``mesh/small_express_priority`` fails. The link monitor sees a best-effort
-  flit take an output in a cycle in which a waiting express head has its
-  output VC free with a credit (11 times in 20,000 cycles of the small
-  configuration, about 640 times in 200,000 cycles at 8x8), against the rule
-  that express flits win every switch cycle. It did not cause an express
-  packet to miss its bound on any measured seed.
+None at present.
 
 Missed targets
 --------------

@@ -243,8 +243,7 @@ measurements, run in the default-configuration build.
      - small
      - The small express test with ``+express_priority``, which also fails
        when the link monitor finds a best-effort flit taking an output that
-       a waiting express flit could have used. It fails on the current
-       router and is listed as a known issue.
+       a waiting express flit could have used.
    * - ``small_openloop``
      - small
      - The open-loop measurement described below at two loads with short
@@ -344,7 +343,8 @@ loaded.
    * - ``+express_priority``
      - off
      - fail the express test when a best-effort flit took an output that a
-       waiting express flit could have used
+       waiting express flit, the only express candidate of its input port
+       and output VC, could have used
    * - ``+trace``
      - off
      - print every flit and credit at the endpoints
@@ -733,7 +733,9 @@ contents and every output VC's holder and credits, and checks on every flit:
 
 A fault fails the test. In the express test the monitor also counts the
 cycles in which a best-effort flit took an output that a waiting express
-flit could have used, by the rules given below for allocation loss, and it
+flit could have used, by the rules given below for allocation loss, counting
+only an express flit that was the only express candidate of its input port
+and of its output VC, and it
 prints the first ten with the path of the express packet. Because those
 rules are an estimate made from the links, the count fails the test only
 with ``+express_priority``.
@@ -1349,26 +1351,34 @@ since injection would have sent packet 369350 before 369383 and 369424.
 Express priority
 ~~~~~~~~~~~~~~~~
 
-The monitor finds best-effort flits taking an output that a waiting express
-flit could have used: 11 cycles in the 20,000 of ``small_express_priority``
-(``make test``, listed as a known issue), 638 cycles in the 200,000 of
-``express_bound`` on seed 9 and 648 in those of ``express_bound_seed2`` on
-seed 10. The first case of the small test is this one:
+A first version of the check counted every cycle in which a best-effort
+flit took an output that a waiting express flit could have used, and found
+11 such cycles in ``small_express_priority`` and about 640 in each 200,000
+cycles of ``express_bound``. The first case of the small test was this one:
 
 - Stimulus: ``+cfg=small +test=express +seed=9 +cycles=20000 +express=13``.
   Express response packet 268 is on the north input link of router (3,1) in
   cycle 1281, bound south. The response express VC of the south output has
   been free since its last tail in cycle 1263 and has all four credits.
-- Expected: the head is granted in cycle 1282 and is on the south link in
-  cycle 1284, because express flits win every switch cycle.
 - Seen: the south link carries the tail of best-effort packet 174 from the
-  local port on the request adaptive VC in cycle 1284, and the express head
-  follows in cycle 1285.
+  local port in cycle 1284, and the express head follows in cycle 1285.
 
-Of the ten cases the small test prints, the best-effort flit is a body flit
-in nine and comes from the local port in six. The packet that misses the
-bound on seed 9 was not delayed this way, because only express flits used
-its outputs while it waited.
+Traced inside the router, packet 268 lost to another express flit of its
+own input port, never to a best-effort flit. In cycle 1282 the north port
+held two express heads, the request express head bound west (older) and
+packet 268 bound south. The input arbiter sent the older one, so packet 268
+could not reach the south output arbiter in that cycle, and the only south
+requester was the best-effort tail. Every flagged cycle of the small test
+followed this pattern, and so did 69 of the 72 flagged in the 8x8
+``express_short`` run. The other three were an express VC of the same port
+that lost its own output to another express flit, and an output VC granted
+one cycle earlier to an express head of another input that switch allocation
+had not yet sent. The router specification (Switch allocation) now states
+the rule per arbiter, and the check counts only an express flit that was the
+only express candidate of its input port and of its output VC. With that
+rule it flags no cycle in ``small_express_priority`` or in the 8x8
+``express_short`` run, and a copy of the router with express flits demoted to
+the best-effort level fails it in 280 cycles.
 
 Router experiments
 ------------------
