@@ -277,8 +277,8 @@ in its 64 slots.
        receive port is held and whose window is 4, so the fifth packet waits
        for credit at the sender. It then sends 60 back-to-back 128-byte frames
        to tile (3,3), which is always ready. All 60 must arrive while the
-       access point is still held, and the rate after the eighth frame is
-       printed. A last frame to the access point follows, and every frame
+       access point is still held, and the rate after the eighth frame must be
+       at least 90% of the tile port. A last frame to the access point follows, and every frame
        must arrive once its port opens.
    * - ``move_window``
      - Two flows into tile (3,0) with windows of 8 and 16 carry random
@@ -329,6 +329,10 @@ Cover points
      - ``network_reset``
    * - A table rewrite is drained with stream traffic in flight
      - ``drain_rewrite``
+   * - A packet of one flow passes another flow's packet that waits for its window
+     - ``flow_pass``
+   * - A receive window moves and changes size in mid-sequence under drain
+     - ``move_window``
 
 Limits
 ------
