@@ -6,8 +6,13 @@ requirements and the plan. Each of them worked concrete cases through it and
 reported only faults that could be shown with a failing case. A second reading
 of the plan against the requirements found six more cases (S1 to S6). The
 plan was changed as stated below, and every finding has a test or run that
-covers it. Findings D1 and D2 came from a later reading of the built stream
-design, and changed its specification.
+covers it. Findings D1 to D9 came from later readings and tests of the built design.
+Findings V1 to V4 came from a review of two proposed changes to the router,
+express ordering by lateness with port choice by free downstream slots, and
+fall-back at once only when every adaptive VC is held. The reviewer had the
+requirements, the specification and the proposals, and no RTL. Only the
+express ordering ships, and the other two changes were measured on copies
+and dropped (see :doc:`verification_mesh`).
 
 .. list-table:: Findings
    :header-rows: 1
@@ -195,3 +200,92 @@ design, and changed its specification.
      - The node's combining logic passes a second report in the same cycle
        as a flag, and the configuration block sets overflow from it.
      - ``top_stream_small/unroute_same_node``, ``cfg/err_log``
+   * - D3
+     - An endpoint fills its two transmit buffers with a packet for a flow
+       whose receiver holds the window closed and then a packet of another
+       flow. The second waits behind the first, so one closed window stalls
+       every flow of the tile.
+     - medium
+     - Three packet buffers. The oldest buffer whose flow has window credit
+       starts first, and a buffer never passes an older one of its own flow,
+       so one waiting packet leaves two buffers to the other flows.
+     - ``top_stream_small/flow_pass``
+   * - D4
+     - Software moves a receive window's base while packets of that flow sit
+       in the old slots. They are stranded and the flow hangs.
+     - medium
+     - Every RX_WINDOW write already needs DRAINED. The endpoint also refuses
+       a base or size change with PSLVERR while it holds a packet of the flow
+       or a data head arrives in that cycle.
+     - ``stream_net/move_window``, ``top_stream_small/move_window``
+   * - D5
+     - A region drives unknown RID and BID while RVALID and BVALID are low.
+       The multiplexer selects RREADY and BREADY by those IDs, so they go
+       unknown.
+     - low
+     - RREADY and BREADY are low while RVALID and BVALID are low.
+     - ``targ/wrap_idle_noise``, the multiplexer assertions, ``make gate``
+   * - D6
+     - The RAM wrapper holds each macro's read data in a register to show it
+       after the read cycle, which costs 1,024 flops per interface.
+     - low
+     - Read data passes straight through and is valid only in the cycle after
+       a read. Simulation drives unknown or random data at other times, and
+       each user asserts that it samples only then.
+     - ``common_units/ram_random``, ``ram_macro/*``, ``rob/*``,
+       ``stream_net/*``
+   * - D7
+     - A flit naming VC 6 or 7 reaches a present input port. Its behaviour
+       was unspecified.
+     - low
+     - The flit is dropped at the input register without a credit and
+       reported as a route error.
+     - ``router/bad_vc``, ``router/bad_vc_access_point``,
+       ``router/bad_vc_edge``
+   * - D8
+     - A routed block's input delays are counted from the clock source, so
+       every input arrives one clock-tree insertion delay early and fails
+       hold by about 270 ps.
+     - medium
+     - Port delays are counted from the clock at one of the block's own
+       registers, as :doc:`implementation` states.
+     - the ``cld_cfg`` and ``cld_vc_alloc`` layout runs (``make pnr``)
+   * - D9
+     - An express head waits one cycle while a best-effort flit takes its
+       output, because the other express VC of its own input port won the
+       input arbiter.
+     - low
+     - None to the RTL. The switch allocation rule is stated per arbiter,
+       and the link monitor's check counts only a sole express candidate.
+     - ``mesh/small_express_priority``
+   * - V1
+     - Express ordering ranks every flit at the front of an express VC by the
+       lateness stamp, which only heads carry, so a body flit of a long
+       express packet ranks by a meaningless value and can lose every cycle
+       while its packet holds the output VC.
+     - medium
+     - Lateness ranks heads only. Flits of an express packet that holds its
+       output VC rank above every express head.
+     - ``router/express_contention``, ``router/random_express_heavy``
+   * - V2
+     - Under sustained express overload a head's lateness passes 127, the
+       8-bit difference wraps, and the head drops from the top level to the
+       bottom while later heads pass it.
+     - low
+     - Lateness from 8 to 255 ranks at the top level, so a head wraps only
+       after 256 cycles. A carried, saturating lateness was not built, and
+       the remaining case is listed as a known issue.
+     - none
+   * - V3
+     - Under the proposed fall-back rule, "escape at once when the mask is
+       empty" contradicts the patience rule at the destination, where the
+       mask is always empty.
+     - low
+     - The proposed rule was not adopted.
+     - ``router/patience_eject`` covers the shipped rule
+   * - V4
+     - The proposed fall-back rule changes the timing that the router tests
+       and the specification expect after a tail leaves an adaptive VC.
+     - medium
+     - The proposed rule was not adopted.
+     - the unchanged router tests
