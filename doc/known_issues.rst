@@ -37,19 +37,24 @@ Missed targets
 Targets not yet measured
 ------------------------
 
-- The router meets the 2,083 ps network clock at the slow corner after
-  detailed placement only with a 64-bit payload, by +6 ps
-  (``make place SYNTH_DESIGN=cld_syn_router_narrow``). The full 256-bit
-  router does not place in reasonable time. Its synthesized netlist meets the
-  clock by +433 ps without wires (``make synth SYNTH_DESIGN=cld_router``),
-  against +498 ps for the 64-bit router on the same RTL, so its placed slack
-  is expected to be lower and may be negative. Routing has not been run on
-  either. Both placed and full-size figures predate the report register for
-  flits on VC 6 and 7, with which the 64-bit netlist meets the clock by
-  +482 ps.
-- Block timing covers setup at the slow corner only. Hold, the fast corner,
-  routing and the gate-level test have not been run, and no block but the
-  64-bit router has been placed.
+- No block has passed a layout run. ``cld_cfg`` missed after two attempts:
+  the first stopped in clock-tree synthesis at the buffer limit with 2,715
+  hold buffers on its inputs, and the second ran out of memory in detailed
+  routing with 1,304 violations open. Its best figures, after global
+  routing, are setup +839 ps and hold +47 ps at the slow corner and +1,146 ps
+  and +36 ps at the fast corner (``make pnr PNR_UNIT=cld_cfg``).
+  ``cld_vc_alloc`` routes with no DRC violation and meets hold, but fails
+  setup by 492 ps at the slow corner and 222 ps at the fast corner
+  (``make pnr PNR_UNIT=cld_vc_alloc``), because its ports to the other router
+  units are given half a cycle each, which leaves nothing for its
+  request-to-grant path. The split must follow the stage-1 path. The input
+  unit and the switch allocator are set up and not run, and ``cld_route``
+  (52,615 cells) is too large for one run and is not split yet. The region
+  wrappers and the router were not placed.
+- Block synthesis does not yet cover every block on the final RTL with the
+  port budgets of :doc:`implementation`. The region wrappers were last timed
+  with the earlier budgets, and the west-region wrappers have never been
+  synthesized. ``make synth`` over every block takes more than two hours.
 - Every 8x8 mesh measurement in ``make measure`` was run once on the
   current design (results in :doc:`verification_mesh`). Each was run once,
   on seed 1 of the simulator, and no spread over seeds has been measured.
@@ -57,10 +62,23 @@ Targets not yet measured
 Features not yet built
 ----------------------
 
-- The SymbiYosys proof on a 3x3 mesh with a 1x1 region. The one-router proof
-  is bounded at depths 10 and 9, lets only two ports and two VCs of the
-  request class send, and has no full proof (see :doc:`formal`).
-- The place-and-route run (``make pnr``).
+- The router proof of exactly-once delivery, interleaving, table-following
+  routes and the arbitration bound is bounded at six steps from reset
+  (``make formal``). That is short of a full VC buffer and a five-flit packet
+  with its credits back, and a deliberate lost-flit fault is not caught by
+  it. Only the credit properties have a full proof (k-induction).
+- The 3x3 mesh proof is bounded at depth 6, which reaches the first hop. The
+  crossing around the region under contention and the delivery bound are
+  checked only in the Verilator run of the same harness, and the mesh proof
+  misses the credit-not-decremented and lost-body-flit deliberate test bugs.
+- The reorder buffer proof is bounded at depth 9, and two network chunks of
+  one ID that answer in reverse order reach R only after that depth.
+  Registers without a reset start at zero in both interface and mesh
+  proofs, so a read of data before it was written is not caught there.
+- The stream receiver has no ordering proof, because its eight flows and 64
+  slots are fixed in ``cld_pkg``. ``cld_ni_axi_init`` is not in the mesh
+  harness for the same depth reasons.
+- The stream build has no gate-level test.
 
 Weaknesses
 ----------
@@ -70,14 +88,17 @@ Weaknesses
   placed, and placement took 339 ps from the router's margin. The worst paths
   run from a flow's window size through the flow arbiter and the word-count
   select of the granted slot into the read engine.
-- The Verilator lint of each 8x8 build takes about 6.5 minutes and 4 GiB,
-  because Verilator writes the logic of every router and interface instance
-  out separately. Hierarchical Verilation stops with an internal error on the
-  struct type parameters in Verilator 5.052. The testbenches avoid the cost
-  by taking the router and the initiator interface from libraries built once
-  per configuration. Those libraries exist for ``CldDefaultCfg`` and
-  ``CldSmallCfg`` only and have no trace output. The small-configuration
-  libraries are built with coverage, the default ones without.
+- The Verilator lint of each 8x8 build takes about six minutes of processor
+  time and 4 GiB, because Verilator writes the logic of every router and
+  interface instance out separately. Hierarchical Verilation stops with an
+  internal error on the struct type parameters in Verilator 5.052. Lint
+  without Verilator's data-flow optimizer takes about 40% less, but then
+  reports a vector-level false loop on ``lane_go`` in ``cld_targ_inject``.
+  The testbenches avoid the cost by taking the router and the initiator
+  interface from libraries built once per configuration. Those libraries
+  exist for ``CldDefaultCfg`` and ``CldSmallCfg`` only and have no trace
+  output. The small-configuration libraries are built with coverage, the
+  default ones without.
 - The default escape tables built by the C model load the busiest escape
   link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
   between rows 3 and 4 (5.62 before balancing). Further balancing is limited
@@ -140,9 +161,6 @@ Weaknesses
   read and refilled) follows from the stimulus and the exact timing checks,
   and no cover point counts it. These tests have not been run against
   planted faults.
-- The depth-10 router proof takes about six minutes on the rewritten input
-  buffers, and ``make formal`` allows each task twenty minutes. One run on a
-  loaded machine passed the earlier ten-minute limit.
 - A router reports one flit on VC 6 or 7 per cycle, and none in a cycle in
   which it sinks an unroutable head. The others of that cycle are dropped
   without a report, so they set neither the ROUTE_ERR overflow flag nor the
@@ -169,3 +187,20 @@ Weaknesses
   packet per tile from the first half of the window to the second. Without
   that margin the adaptive figure would be 0.17. Allocation loss and the
   express check of the link monitor are estimated from the links only.
+- ``top_small`` reaches nine fewer router branches when only its testbench
+  code is built without coverage counters, with the same seeds and end time.
+  The testbench and the design are therefore not ordered the same way in the
+  two builds, which points to a race between the stimulus processes and the
+  design that has not been traced.
+- A stream endpoint with packets of two closed flows waiting leaves one
+  packet buffer to its other flows, which then run well below the port rate.
+  No test measures this case.
+- The stream endpoint refuses a window move while a data head arrives, which
+  the register bus never sees because every RX_WINDOW write needs DRAINED. An
+  RX_FLOW write that changes the expected sequence number while packets are
+  held would strand them, and is likewise reachable only without DRAINED.
+- The formal harnesses read router internals by hierarchical name, so a
+  renamed signal stops a proof with an elaboration error.
+- Failing interface and mesh proofs end with an error status, not FAIL,
+  because the trace converter cannot read their traces. The fault runs count
+  a reported failed assertion as caught.
