@@ -433,6 +433,10 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
      - Random traffic at full rate while every output VC's credits are held
        and freed at random. The variants add sunk packets with broken table
        entries, only escape and express VCs, and noise on absent ports.
+   * - ``bad_vc``, ``bad_vc_access_point``, ``bad_vc_edge``
+     - Flits naming VC 6 or 7 among random traffic, on every input in one
+       cycle, and beside an unroutable head. None is delivered or returns a
+       credit, and the route error reports are exact.
 
 Besides the list, the nine directed tests above were run once at each of the
 56 live nodes of the default configuration, and every run passed. That sweep
