@@ -1022,6 +1022,10 @@ the margin, with a backlog that rose from 1,512 to 1,788 flits and a
 99th-percentile latency of 5,041 cycles, so the escape-only figure lies at
 0.15 to 0.16.
 
+The curves above were taken on the router before express heads were ordered
+by lateness. Both sweeps were run again on the router with that ordering
+(seed 1) and gave the same saturation figures, 0.180 and 0.150.
+
 Both methods are run by ``make measure``. At the highest offered loads the
 accepted throughput falls back to the backlogged figures (0.150 and 0.119 at
 0.40), because backlogged sources behave like an open-loop source far past

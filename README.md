@@ -142,10 +142,10 @@ Measured results against the targets of the requirements:
 | --- | --- | --- | --- |
 | Zero-load latency, default tables, all 4,648 routes | at most 3h+4 | no route above 3h+4, worst margin 0 | `make test` (`mesh_default/zero_load`) |
 | Zero-load latency, small configuration, 324 routes | at most 3h+4 | exactly 3h+4 on every route | `make test` (`mesh/small_zero_load`) |
-| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.180 adaptive, ESCAPE_OPENLOOP escape-only (missed) | `make measure` (`mesh_default/saturation_openloop_adaptive`, `saturation_openloop_escape`) |
+| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.180 adaptive, 0.150 escape-only (missed) | `make measure` (`mesh_default/saturation_openloop_adaptive`, `saturation_openloop_escape`) |
 | Saturation, 5-flit packets, default configuration, backlogged sources | 0.28 flit/node/cycle | 0.150 adaptive, 0.118 escape-only (missed) | `make measure` (`mesh_default/saturation_adaptive`, `saturation_escape`) |
 | Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.314 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
-| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 3, 1, 3 and SEED12_MARGIN cycles | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
+| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 3, 1, 3 and 2 cycles | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
 | RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | COVERAGE_RESULT | `make coverage` |
