@@ -1491,11 +1491,12 @@ Express ordering
 With express heads ranked by their lateness (Router, Express schedule), the
 express measurement meets 3h+16 on four seeds. The runs used the plusargs of
 the ``mesh_default`` lines ``express_bound``, ``express_bound_seed2``,
-``express_bound_seed3`` and ``express_bound_seed4`` of ``make measure``, on a
-build of the router in which a lateness from 128 to 255 still ranked on the
-lowest level. No express head came near that lateness, because none took
-longer than 3h+15. The four lines were run again, with the same build and plusargs as ``make measure``, on
-the shipped router and gave the same worst margins.
+``express_bound_seed3`` and ``express_bound_seed4`` of ``make measure``, on
+a build of the router in which a lateness from 128 to 255 still ranked on
+the lowest level. No express head came near that lateness, because none took
+longer than 3h+15. The four lines were run again, with the same build and
+plusargs as ``make measure``, on the shipped router and gave the same worst
+margins.
 
 .. list-table:: Express measurement, 200,000 cycles
    :header-rows: 1
