@@ -365,12 +365,16 @@ served at their last meeting, so each input port presents at most one
 requester per output VC. Express and best-effort heads never ask for the same
 output VC, so the express priority is applied in switch allocation only.
 
-Age arbitration bounds the wait of a head whose output VC is fixed. Count the
+Arbitration bounds the wait of a head whose output VC is fixed. Count the
 cycles in which an escape or express head at the front of its VC requests an
-output VC that is free and has a credit: the head is granted by the fifth such
-cycle on an express VC and by the tenth on an escape VC, because each of the
-other four input ports wins the VC at most once before it, twice for an escape
-VC, where the adaptive head of its own port falling back takes one turn.
+output VC that is free and has a credit. An escape head is granted by the
+tenth such cycle, because each of the other four input ports wins the VC at
+most twice before it, once for its escape head and once for its adaptive head
+falling back. An express head is granted by the thirteenth such cycle. Its
+lateness grows by one in every cycle it waits, so within eight cycles it
+reaches the top level of the express schedule (below), where age decides and
+each of the other four ports wins the VC at most once before it. The bound
+assumes that the head is less than 248 cycles late when it arrives.
 
 The arbiters of all 30 output VCs have the same size, so they are built as one
 ``cld_arb_bank`` with an age bit per output VC in each pair of input ports.

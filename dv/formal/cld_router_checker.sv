@@ -38,7 +38,8 @@ module cld_router_checker
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
   localparam int unsigned LevelWidth = CreditWidth + 1;
   localparam int unsigned WaitWidth = 4;
-  localparam int unsigned ExpressBound = NumPorts;
+  // Allow an express head eight cycles to reach the top lateness level
+  localparam int unsigned ExpressBound = NumPorts + 8;
   localparam int unsigned EscapeBound = 2 * NumPorts;
 
   logic       [NumPorts-1:0]                              ejection;

@@ -37,7 +37,8 @@ module cld_router_formal
   localparam int unsigned LevelWidth = CreditWidth + 1;
   localparam int unsigned SeqWidth = 3;
   localparam int unsigned WaitWidth = 4;
-  localparam int unsigned ExpressBound = NumPorts;
+  // Allow an express head eight cycles to reach the top lateness level
+  localparam int unsigned ExpressBound = NumPorts + 8;
   localparam int unsigned EscapeBound = 2 * NumPorts;
 
   // Narrow payload with the destination at the low bits, where the router reads it
