@@ -196,22 +196,29 @@ Results
      - +869 ps
      - ``make synth SYNTH_DESIGN=cld_ni_axi_targ``
    * - ``cld_ni_axi_init``
-     - 158,291
-     - 27,657
-     - +753 ps network, +433 ps tile
+     - 153,653
+     - 26,992
+     - +777 ps network, +433 ps tile
      - ``make synth SYNTH_DESIGN=cld_ni_axi_init``
    * - ``cld_ni_stream``
-     - 119,431
-     - 22,803
-     - +852 ps network, +844 ps tile
+     - 123,344
+     - 23,224
+     - +861 ps network, +844 ps tile
      - ``make synth SYNTH_DESIGN=cld_ni_stream``
+   * - ``cld_router``, full size
+     - 225,846
+     - 33,027
+     - +361 ps
+     - ``make synth SYNTH_DESIGN=cld_router``
 
-These runs used the budgets above. The router and the four region wrappers
-were not synthesized again with them. The router's ports keep the budgets
-they had (+433 ps with 219,507 cells, ``make synth SYNTH_DESIGN=cld_router``).
-The region wrappers were last timed with 15% on their region and stream ports
-instead of 30%, and ``cld_syn_region_wrap_west`` and
-``cld_syn_region_wrap_stream_west`` have never been run.
+These runs used the budgets above on the current RTL. The worst router path
+runs from an input VC register through the buffer front select. The region
+wrappers were last timed with 15% on their region and stream ports instead of
+30%, and before the region multiplexer and stream receiver changes (center
+region: ``cld_region_wrap`` +1,080 ps with 455,314 cells,
+``cld_region_wrap_stream`` +661 ps with 678,018 cells).
+``cld_syn_region_wrap_west`` and ``cld_syn_region_wrap_stream_west`` have
+never been run.
 
 The configuration block did not finish a layout run. The first run stopped in
 clock tree synthesis at the resizer's buffer limit, with 2,715 hold buffers
