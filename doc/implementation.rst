@@ -210,13 +210,21 @@ Results
      - 33,027
      - +361 ps
      - ``make synth SYNTH_DESIGN=cld_router``
+   * - ``cld_region_wrap``, center region
+     - 455,278
+     - 60,795
+     - +706 ps
+     - ``make synth SYNTH_DESIGN=cld_region_wrap``
+   * - ``cld_region_wrap_stream``, center region
+     - 691,379
+     - 144,312
+     - +500 ps
+     - ``make synth SYNTH_DESIGN=cld_region_wrap_stream``
 
 These runs used the budgets above on the current RTL. The worst router path
-runs from an input VC register through the buffer front select. The region
-wrappers were last timed with 15% on their region and stream ports instead of
-30%, and before the region multiplexer and stream receiver changes (center
-region: ``cld_region_wrap`` +1,080 ps with 455,314 cells,
-``cld_region_wrap_stream`` +661 ps with 678,018 cells).
+runs from an input VC register through the buffer front select. The worst
+path of the center stream wrapper runs from an access point's transmit input
+to the fill pointer of its packet buffers.
 ``cld_syn_region_wrap_west`` and ``cld_syn_region_wrap_stream_west`` have
 never been run.
 

@@ -51,10 +51,9 @@ Targets not yet measured
   unit and the switch allocator are set up and not run, and ``cld_route``
   (52,615 cells) is too large for one run and is not split yet. The region
   wrappers and the router were not placed.
-- Block synthesis does not yet cover every block on the final RTL with the
-  port budgets of :doc:`implementation`. The region wrappers were last timed
-  with the earlier budgets, and the west-region wrappers have never been
-  synthesized. ``make synth`` over every block takes more than two hours.
+- The west-region wrappers (``cld_syn_region_wrap_west`` and
+  ``cld_syn_region_wrap_stream_west``) have never been synthesized.
+  ``make synth`` over every block takes more than two hours.
 - Every 8x8 mesh measurement in ``make measure`` was run once on the
   current design (results in :doc:`verification_mesh`). Each was run once,
   on seed 1 of the simulator, and no spread over seeds has been measured.
@@ -83,11 +82,11 @@ Features not yet built
 Weaknesses
 ----------
 
-- The synthesized stream region wrapper meets the network clock by +661 ps
-  (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). It has not been
-  placed, and placement took 339 ps from the router's margin. The worst paths
-  run from a flow's window size through the flow arbiter and the word-count
-  select of the granted slot into the read engine.
+- The synthesized stream region wrapper meets the network clock by +500 ps
+  (``make synth SYNTH_DESIGN=cld_region_wrap_stream``), the smallest margin of
+  any block but the router. It has not been placed, and placement took 339 ps
+  from the margin of a 64-bit router. The worst path runs from an access
+  point's transmit input to the fill pointer of its packet buffers.
 - The Verilator lint of each 8x8 build takes about six minutes of processor
   time and 4 GiB, because Verilator writes the logic of every router and
   interface instance out separately. Hierarchical Verilation stops with an

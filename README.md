@@ -159,7 +159,22 @@ every register-to-register path lies inside one timed block or crosses a
 budgeted port. Block timing at the ASAP7 slow corner, setup, synthesized
 netlists without wires:
 
-TIMING_TABLE
+| Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| `cld_router`, full size | 480 MHz | 225,846 | 33,027 | +361 ps | `make synth SYNTH_DESIGN=cld_router` |
+| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 153,653 | 26,992 | +777 ps network, +433 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
+| `cld_ni_axi_targ` | 480 MHz | 53,169 | 7,142 | +869 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
+| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 123,344 | 23,224 | +861 ps network, +844 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
+| `cld_cfg` | 480 MHz | 5,923 | 833 | +1,107 ps | `make synth SYNTH_DESIGN=cld_cfg` |
+| `cld_node_status` | 480 MHz | 129 | 12 | +203 ps | `make synth SYNTH_DESIGN=cld_node_status` |
+| `cld_region_wrap`, center region | 480 MHz | 455,278 | 60,795 | +706 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
+| `cld_region_wrap_stream`, center region (eight endpoints, 32 `fakeram7_64x256`) | 480 MHz | 691,379 | 144,312 | +500 ps | `make synth SYNTH_DESIGN=cld_region_wrap_stream` |
+
+The receive TDEST node bits of `cld_ni_stream` copy the node strap, so they
+are constant at each instance, and the timing report names them instead of
+timing them. A 64-bit-payload router from earlier RTL met the clock by +6 ps
+after placement (`make place SYNTH_DESIGN=cld_syn_router_narrow`). The
+west-region wrappers have never been synthesized.
 
 Layout runs (`make pnr`) have not yet passed on any unit. `cld_cfg` missed
 after two attempts, and `cld_vc_alloc` routes clean but fails setup on the
@@ -170,6 +185,17 @@ configuration block) leaves reset from unknown state with every checked
 control output known, and writes and reads back one register and one tile
 beat through the region port.
 
-FORMAL_PARAGRAPH
+`make formal` proves by k-induction that one router, with every port, all
+six VCs and free tables, never returns a spare credit, never lets a credit
+count pass four, never sends a flit into a full buffer and never grants a held
+VC. Exactly-once delivery of a tracked packet, flit order, interleaving,
+table-following escape and express routes and the arbitration bound are proved
+bounded at six steps from reset on that router, and the same properties
+across a 3x3 mesh with a 1x1 region at depth 6. Per-ID response order,
+reserved response space and no loss or duplication are proved on the reorder
+buffer at eight slots, bounded at depth 9. Each harness also runs in
+Verilator with the properties as concurrent assertions. These depths are
+short of what the requirements ask, and the stream receiver has no proof
+(`doc/formal.rst`, `doc/known_issues.rst`).
 
 CI_PARAGRAPH
