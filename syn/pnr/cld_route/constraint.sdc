@@ -22,12 +22,24 @@ foreach port [get_ports in_flit_i*] {
 }
 cld_input_delays clk_noc $clk_period $short_link_fraction $local_inputs
 
-# The route requests and next-hop routes pass between this unit and the others
-set unit_inputs [get_ports {next_dst_i* next_port_i* next_rsp_i* head_i* head_route_i*
-  wait_count_i* out_grantable_i* out_credit_i*}]
-set unit_outputs [get_ports {in_route_o* next_route_o* req_valid_o* req_port_o* req_vc_o*}]
-cld_input_delays clk_noc $clk_period $unit_fraction $unit_inputs
-cld_output_delays clk_noc $clk_period $unit_fraction $unit_outputs
+# Resolved routes go to the input registers
+cld_unit_outputs clk_noc $clk_period $input_route [get_ports in_route_o*]
+
+# The lookahead starts from the router's winner registers and its route goes to the crossbar
+cld_unit_inputs clk_noc $clk_period $stage2_winner \
+  [get_ports {next_dst_i* next_port_i* next_rsp_i* next_due_i*}]
+cld_unit_outputs clk_noc $clk_period $stage2_lookahead [get_ports next_route_o*]
+
+# Head routes and wait counts come from the input units, the head flags after the router's gates
+cld_unit_inputs clk_noc $clk_period $stage1_front [get_ports {head_route_i* wait_count_i*}]
+cld_unit_inputs clk_noc $clk_period $stage1_head [get_ports head_i*]
+
+# Output VC state is only sampled into the selection registers
+cld_unit_inputs clk_noc $clk_period $stage1_output_state [get_ports {out_grantable_i* out_credit_i*}]
+
+# Requests go to the VC allocator and the switch requests in the same cycle
+cld_unit_outputs clk_noc $clk_period $stage1_request \
+  [get_ports {req_valid_o* req_port_o* req_vc_o* urgency_o*}]
 
 # Position straps are tied to constants at each instance, so no path starts there
 set_false_path -from [get_ports {node_id_i* port_present_i* port_region_i*}]
