@@ -46,9 +46,9 @@ cycle that the receiving side keeps for itself. The budgets are set in
      - 40 ps in, 0 ps out
      - The other side reaches the port through its own port logic
    * - Between two units of one router (layout runs only)
-     - 50% (1,042 ps)
+     - The point of the cycle by which the signal is valid (see below)
      - 40 ps in, 0 ps out
-     - A path that crosses one unit boundary splits the cycle
+     - Stage 1 of the router runs through several units in one cycle
 
 The minimum input delay is the fast-corner clock-to-output delay of a flop
 with no wire, and the minimum output delay takes the next register's hold
@@ -58,6 +58,74 @@ a port sit on a clock tree like the block's own. Counted from the clock
 source, every input of a routed block would arrive one insertion delay early
 (about 270 ps at the slow corner) and fail hold by that much. Before the
 clock tree is built the reference is the ideal clock edge.
+
+Stage 1 of the router (Router, Pipeline) starts at the registers of the input
+units and ends at the input units, the output VC state and the switch input
+registers. On its way it passes ``cld_route``, ``cld_vc_alloc`` and
+``cld_sw_alloc_xbar``, so a request can enter and leave a unit in the same
+cycle. Each port between two units is therefore given the point of the cycle
+by which its signal is valid. The driving unit has until that point (its
+maximum output delay is the rest of the cycle), and the receiving unit starts
+there (its maximum input delay is that point), so the two shares of one port
+add up to one period. Where the router's own gates sit between two units, the
+receiving side is given a somewhat later point than the driving side. The
+points are set in ``syn/budgets.tcl`` and used by the SDCs in ``syn/pnr``.
+
+.. list-table:: Points of the cycle between router units
+   :header-rows: 1
+
+   * - Point
+     - Signals
+     - From
+     - To
+   * - 15% (312 ps)
+     - Buffer fronts, VC state, wait counts, idle
+     - Input unit registers
+     - ``cld_route``, ``cld_sw_alloc_xbar``, router gates
+   * - 20% (417 ps)
+     - Waiting-head flags, after the router's classify gates
+     - Router gates
+     - ``cld_route``
+   * - 30% (625 ps)
+     - Output VC state (grantable, credits, idle)
+     - ``cld_vc_alloc`` registers
+     - Selection registers of ``cld_route``, router gates
+   * - 35% (729 ps)
+     - Output VC requests and express urgency
+     - ``cld_route``
+     - ``cld_vc_alloc``, input unit
+   * - 40% (833 ps)
+     - Switch requests, after the router's output-ready multiplexer
+     - Router gates
+     - ``cld_sw_alloc_xbar``
+   * - 65% (1,354 ps)
+     - VC grants
+     - ``cld_vc_alloc``
+     - ``cld_sw_alloc_xbar``, input unit
+   * - 70% (1,458 ps)
+     - Wait flags, after the router's grant gate
+     - Router gates
+     - Input unit
+   * - 80% (1,666 ps)
+     - Input winners of the switch
+     - ``cld_sw_alloc_xbar``
+     - Router lookahead and error registers
+   * - 85% (1,771 ps)
+     - Pops and sent flits
+     - ``cld_sw_alloc_xbar``
+     - Input unit, ``cld_vc_alloc``
+
+The request-to-grant path of ``cld_vc_alloc`` thus has 30% of the cycle
+(625 ps), the request-to-pop path of the switch allocator 45% (938 ps) and
+its grant-to-pop path 20% (417 ps). The input unit and ``cld_vc_alloc`` keep
+15% (312 ps) from a pop or a sent flit to their registers.
+
+Two unit ports lie outside stage 1. The lookahead of stage 2 leaves the
+winner registers at 10% and reaches the crossbar at 60%, because
+``cld_route`` reads the neighbour's table copy on the way. The flit into an
+input unit is taken at 60% on every port, because on the local and
+access-point ports ``cld_route`` reads the own table between the short link
+and the input register.
 
 Position straps (``node_id_i``, ``port_present_i``, ``port_region_i``,
 ``endpoint_i`` and the access-point mask of ``cld_node_status``) are tied at
@@ -128,11 +196,8 @@ router is laid out unit by unit.
      - Full size (64-entry table and four neighbour copies)
      - 52,615, over the limit of one run
 
-The units of one router pass requests, grants and buffer fronts within one
-cycle, so their mutual ports are given half a cycle on each side. That split
-leaves nothing for a path that enters and leaves the same unit in one cycle,
-such as the request-to-grant path of ``cld_vc_alloc``, and it must be
-replaced by a split along the stage-1 path before those units can pass.
+The ports between the units of one router are budgeted along the stage-1
+path (Clocks and port budgets).
 
 Gate-level test
 ---------------
