@@ -188,16 +188,19 @@ router is laid out unit by unit.
      - 30,847
    * - ``cld_vc_alloc``
      - Five ports
-     - 3,973
+     - 4,252
    * - ``cld_sw_alloc_xbar``
      - Five ports, full flit width
-     - 19,069
+     - 19,172
    * - ``cld_route``
      - Full size (64-entry table and four neighbour copies)
      - 52,615, over the limit of one run
 
 The ports between the units of one router are budgeted along the stage-1
-path (Clocks and port budgets).
+path (Clocks and port budgets). The 30 buffer fronts of
+``cld_sw_alloc_xbar`` bring 10,292 pins, which do not fit the perimeter of
+its die at the default spacing, so its pins are placed one track apart on
+M4 to M7.
 
 Gate-level test
 ---------------
@@ -300,32 +303,80 @@ routing the second run had, with global-route parasitics:
      - +1,146 ps
      - +36 ps
 
-``cld_vc_alloc`` routed with every net routed and no router DRC violation,
-but it fails setup (``make pnr PNR_UNIT=cld_vc_alloc``). Every worst path
-runs from a request input to a grant output within the cycle, which the
-half-cycle split of its ports leaves no time for, so the figure measures the
-unit split rather than the allocator.
+The router units were run one at a time on two cores.
 
-.. list-table:: ``cld_vc_alloc`` routed (``make pnr PNR_UNIT=cld_vc_alloc``)
+.. list-table:: Routed router units
    :header-rows: 1
 
-   * - Cells
+   * - Unit
+     - Cells
      - Area (um2)
      - Setup WC
      - Hold WC
      - Setup BC
      - Hold BC
      - DRC
-   * - 6,011
-     - 1,241
-     - -492 ps
-     - +42 ps
-     - -222 ps
-     - +36 ps
+     - Unrouted nets
+     - Measured by
+   * - ``cld_vc_alloc``
+     - 5,290
+     - 1,311
+     - +4.7 ps
+     - +28.5 ps
+     - +166 ps
+     - +34.5 ps
      - 0
+     - 0
+     - ``make pnr PNR_UNIT=cld_vc_alloc``
 
-The input unit and the switch allocator with crossbar were set up but not
-run.
+``cld_vc_alloc`` passes in 14 minutes and 3.4 GB. Its worst path at the slow
+corner runs from a sent flit to a credit counter, within the 15% after the
+pop point. Its request-to-grant path has +36 ps at the slow corner and
++355 ps at the fast corner.
+
+``cld_sw_alloc_xbar`` did not finish. Its first run stopped at pin
+placement, because its 10,292 pins did not fit the die at the default
+spacing. The second run, with the pins spread as above, was stopped in
+placement, in the resizer step, after 25 minutes and 0.8 GB, because it
+could not have finished in the time left. It has no routed figures. Its stage-1 path fails
+the budget before routing, at the slow corner:
+
+.. list-table:: ``cld_sw_alloc_xbar`` at the slow corner before routing (``make pnr PNR_UNIT=cld_sw_alloc_xbar``, stopped in placement)
+   :header-rows: 1
+
+   * - Path
+     - Share of the cycle
+     - Slack before placement
+     - Slack after global placement
+   * - Switch request to pop and sent flit
+     - 45% (938 ps)
+     - -197 ps
+     - -338 ps
+   * - Switch request to input arbiter state
+     - 60% (1,250 ps)
+     - +36 ps
+     - -93 ps
+   * - VC grant to pop
+     - 20% (417 ps)
+     - +86 ps
+     - +5 ps
+   * - Switch request to input winner
+     - 40% (833 ps)
+     - +236 ps
+     - +135 ps
+
+The request-to-pop path runs through the input arbiter, the output-port
+request and the output arbiter in series and takes about 1,280 ps with
+placement wire estimates. Stage 1 of the router therefore fits the cycle
+only if the input unit fronts, the VC selection of ``cld_route`` and the
+router's gates before the switch requests take no more than about 24% of
+the cycle together, where the budget gives them 40%. No run has measured
+them. Until they are, the request-to-pop path is a failing path of the RTL
+at 480 MHz and the slow corner (-338 ps after global placement).
+
+``cld_input_unit`` was not run, and ``cld_cfg`` was not run again after the
+two attempts above. ``cld_route`` (52,615 cells) is over the limit of one
+run, so its share of stage 1 is not measured.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
