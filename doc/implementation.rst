@@ -370,12 +370,45 @@ request and the output arbiter in series and takes about 1,280 ps with
 placement wire estimates. Stage 1 of the router therefore fits the cycle
 only if the input unit fronts, the VC selection of ``cld_route`` and the
 router's gates before the switch requests take no more than about 24% of
-the cycle together, where the budget gives them 40%. No run has measured
-them. Until they are, the request-to-pop path is a failing path of the RTL
-at 480 MHz and the slow corner (-338 ps after global placement).
+the cycle together, where the budget gives them 40%.
 
-``cld_input_unit`` was not run, and ``cld_cfg`` was not run again after the
-two attempts above. ``cld_route`` (52,615 cells) is over the limit of one
+``cld_input_unit`` did not finish either. Its run was started in the time
+left and stopped in placement, with no routed figures. After its floorplan,
+before any wire, its fronts already use their whole 15% at the slow corner:
+
+.. list-table:: ``cld_input_unit`` at the slow corner after floorplan (``make pnr PNR_UNIT=cld_input_unit``, stopped in placement)
+   :header-rows: 1
+
+   * - Path
+     - Share of the cycle
+     - Slack
+   * - Registers to front flit
+     - 15% (312 ps)
+     - -7 ps
+   * - Registers to front valid
+     - 15% (312 ps)
+     - -1 ps
+   * - Registers to idle
+     - 15% (312 ps)
+     - -5 ps
+   * - Registers to VC state and wait counts
+     - 15% (312 ps)
+     - +172 ps
+   * - Pop to registers
+     - 15% (312 ps)
+     - +73 ps
+   * - Flit to input registers
+     - 40% (833 ps)
+     - +627 ps
+
+The input unit fronts (about 15%), the switch request-to-pop path (about
+61%) and the pop into the input unit registers (about 12% with the setup
+time) leave about 12% of the cycle, 250 ps, for the VC selection of
+``cld_route`` and the router's gates, before the wires of a routed unit.
+Stage 1 is therefore a failing path of the RTL at 480 MHz and the slow
+corner, and the switch request-to-pop path (-338 ps after global placement)
+is its largest part. ``cld_cfg`` was not run again after the two attempts
+above. ``cld_route`` (52,615 cells) is over the limit of one
 run, so its share of stage 1 is not measured.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
