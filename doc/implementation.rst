@@ -46,9 +46,9 @@ cycle that the receiving side keeps for itself. The budgets are set in
      - 40 ps in, 0 ps out
      - The other side reaches the port through its own port logic
    * - Between two units of one router (layout runs only)
-     - 50% (1,042 ps)
+     - The point of the cycle by which the signal is valid (see below)
      - 40 ps in, 0 ps out
-     - A path that crosses one unit boundary splits the cycle
+     - Stage 1 of the router runs through several units in one cycle
 
 The minimum input delay is the fast-corner clock-to-output delay of a flop
 with no wire, and the minimum output delay takes the next register's hold
@@ -58,6 +58,74 @@ a port sit on a clock tree like the block's own. Counted from the clock
 source, every input of a routed block would arrive one insertion delay early
 (about 270 ps at the slow corner) and fail hold by that much. Before the
 clock tree is built the reference is the ideal clock edge.
+
+Stage 1 of the router (Router, Pipeline) starts at the registers of the input
+units and ends at the input units, the output VC state and the switch input
+registers. On its way it passes ``cld_route``, ``cld_vc_alloc`` and
+``cld_sw_alloc_xbar``, so a request can enter and leave a unit in the same
+cycle. Each port between two units is therefore given the point of the cycle
+by which its signal is valid. The driving unit has until that point (its
+maximum output delay is the rest of the cycle), and the receiving unit starts
+there (its maximum input delay is that point), so the two shares of one port
+add up to one period. Where the router's own gates sit between two units, the
+receiving side is given a somewhat later point than the driving side. The
+points are set in ``syn/budgets.tcl`` and used by the SDCs in ``syn/pnr``.
+
+.. list-table:: Points of the cycle between router units
+   :header-rows: 1
+
+   * - Point
+     - Signals
+     - From
+     - To
+   * - 15% (312 ps)
+     - Buffer fronts, VC state, wait counts, idle
+     - Input unit registers
+     - ``cld_route``, ``cld_sw_alloc_xbar``, router gates
+   * - 20% (417 ps)
+     - Waiting-head flags, after the router's classify gates
+     - Router gates
+     - ``cld_route``
+   * - 30% (625 ps)
+     - Output VC state (grantable, credits, idle)
+     - ``cld_vc_alloc`` registers
+     - Selection registers of ``cld_route``, router gates
+   * - 35% (729 ps)
+     - Output VC requests and express urgency
+     - ``cld_route``
+     - ``cld_vc_alloc``, input unit
+   * - 40% (833 ps)
+     - Switch requests, after the router's output-ready multiplexer
+     - Router gates
+     - ``cld_sw_alloc_xbar``
+   * - 65% (1,354 ps)
+     - VC grants
+     - ``cld_vc_alloc``
+     - ``cld_sw_alloc_xbar``, input unit
+   * - 70% (1,458 ps)
+     - Wait flags, after the router's grant gate
+     - Router gates
+     - Input unit
+   * - 80% (1,666 ps)
+     - Input winners of the switch
+     - ``cld_sw_alloc_xbar``
+     - Router lookahead and error registers
+   * - 85% (1,771 ps)
+     - Pops and sent flits
+     - ``cld_sw_alloc_xbar``
+     - Input unit, ``cld_vc_alloc``
+
+The request-to-grant path of ``cld_vc_alloc`` thus has 30% of the cycle
+(625 ps), the request-to-pop path of the switch allocator 45% (938 ps) and
+its grant-to-pop path 20% (417 ps). The input unit and ``cld_vc_alloc`` keep
+15% (312 ps) from a pop or a sent flit to their registers.
+
+Two unit ports lie outside stage 1. The lookahead of stage 2 leaves the
+winner registers at 10% and reaches the crossbar at 60%, because
+``cld_route`` reads the neighbour's table copy on the way. The flit into an
+input unit is taken at 60% on every port, because on the local and
+access-point ports ``cld_route`` reads the own table between the short link
+and the input register.
 
 Position straps (``node_id_i``, ``port_present_i``, ``port_region_i``,
 ``endpoint_i`` and the access-point mask of ``cld_node_status``) are tied at
@@ -120,19 +188,19 @@ router is laid out unit by unit.
      - 30,847
    * - ``cld_vc_alloc``
      - Five ports
-     - 3,973
+     - 4,252
    * - ``cld_sw_alloc_xbar``
      - Five ports, full flit width
-     - 19,069
+     - 19,172
    * - ``cld_route``
      - Full size (64-entry table and four neighbour copies)
      - 52,615, over the limit of one run
 
-The units of one router pass requests, grants and buffer fronts within one
-cycle, so their mutual ports are given half a cycle on each side. That split
-leaves nothing for a path that enters and leaves the same unit in one cycle,
-such as the request-to-grant path of ``cld_vc_alloc``, and it must be
-replaced by a split along the stage-1 path before those units can pass.
+The ports between the units of one router are budgeted along the stage-1
+path (Clocks and port budgets). The 30 buffer fronts of
+``cld_sw_alloc_xbar`` bring 10,292 pins, which do not fit the perimeter of
+its die at the default spacing, so its pins are placed one track apart on
+M4 to M7.
 
 Gate-level test
 ---------------
@@ -250,32 +318,113 @@ routing the second run had, with global-route parasitics:
      - +1,146 ps
      - +36 ps
 
-``cld_vc_alloc`` routed with every net routed and no router DRC violation,
-but it fails setup (``make pnr PNR_UNIT=cld_vc_alloc``). Every worst path
-runs from a request input to a grant output within the cycle, which the
-half-cycle split of its ports leaves no time for, so the figure measures the
-unit split rather than the allocator.
+The router units were run one at a time on two cores.
 
-.. list-table:: ``cld_vc_alloc`` routed (``make pnr PNR_UNIT=cld_vc_alloc``)
+.. list-table:: Routed router units
    :header-rows: 1
 
-   * - Cells
+   * - Unit
+     - Cells
      - Area (um2)
      - Setup WC
      - Hold WC
      - Setup BC
      - Hold BC
      - DRC
-   * - 6,011
-     - 1,241
-     - -492 ps
-     - +42 ps
-     - -222 ps
-     - +36 ps
+     - Unrouted nets
+     - Measured by
+   * - ``cld_vc_alloc``
+     - 5,290
+     - 1,311
+     - +4.7 ps
+     - +28.5 ps
+     - +166 ps
+     - +34.5 ps
      - 0
+     - 0
+     - ``make pnr PNR_UNIT=cld_vc_alloc``
 
-The input unit and the switch allocator with crossbar were set up but not
-run.
+``cld_vc_alloc`` passes in 14 minutes and 3.4 GB. Its worst path at the slow
+corner runs from a sent flit to a credit counter, within the 15% after the
+pop point. Its request-to-grant path has +36 ps at the slow corner and
++355 ps at the fast corner.
+
+``cld_sw_alloc_xbar`` did not finish. Its first run stopped at pin
+placement, because its 10,292 pins did not fit the die at the default
+spacing. The second run, with the pins spread as above, was stopped in
+placement, in the resizer step, after 25 minutes and 0.8 GB, because it
+could not have finished in the time left. It has no routed figures. Its stage-1 path fails
+the budget before routing, at the slow corner:
+
+.. list-table:: ``cld_sw_alloc_xbar`` at the slow corner before routing (``make pnr PNR_UNIT=cld_sw_alloc_xbar``, stopped in placement)
+   :header-rows: 1
+
+   * - Path
+     - Share of the cycle
+     - Slack before placement
+     - Slack after global placement
+   * - Switch request to pop and sent flit
+     - 45% (938 ps)
+     - -197 ps
+     - -338 ps
+   * - Switch request to input arbiter state
+     - 60% (1,250 ps)
+     - +36 ps
+     - -93 ps
+   * - VC grant to pop
+     - 20% (417 ps)
+     - +86 ps
+     - +5 ps
+   * - Switch request to input winner
+     - 40% (833 ps)
+     - +236 ps
+     - +135 ps
+
+The request-to-pop path runs through the input arbiter, the output-port
+request and the output arbiter in series and takes about 1,280 ps with
+placement wire estimates. Stage 1 of the router therefore fits the cycle
+only if the input unit fronts, the VC selection of ``cld_route`` and the
+router's gates before the switch requests take no more than about 24% of
+the cycle together, where the budget gives them 40%.
+
+``cld_input_unit`` did not finish either. Its run was started in the time
+left and stopped in placement, with no routed figures. After its floorplan,
+before any wire, its fronts already use their whole 15% at the slow corner:
+
+.. list-table:: ``cld_input_unit`` at the slow corner after floorplan (``make pnr PNR_UNIT=cld_input_unit``, stopped in placement)
+   :header-rows: 1
+
+   * - Path
+     - Share of the cycle
+     - Slack
+   * - Registers to front flit
+     - 15% (312 ps)
+     - -7 ps
+   * - Registers to front valid
+     - 15% (312 ps)
+     - -1 ps
+   * - Registers to idle
+     - 15% (312 ps)
+     - -5 ps
+   * - Registers to VC state and wait counts
+     - 15% (312 ps)
+     - +172 ps
+   * - Pop to registers
+     - 15% (312 ps)
+     - +73 ps
+   * - Flit to input registers
+     - 40% (833 ps)
+     - +627 ps
+
+The input unit fronts (about 15%), the switch request-to-pop path (about
+61%) and the pop into the input unit registers (about 12% with the setup
+time) leave about 12% of the cycle, 250 ps, for the VC selection of
+``cld_route`` and the router's gates, before the wires of a routed unit.
+Stage 1 is therefore a failing path of the RTL at 480 MHz and the slow
+corner, and the switch request-to-pop path (-338 ps after global placement)
+is its largest part. ``cld_cfg`` was not run again after the two attempts
+above. ``cld_route`` (52,615 cells) is over the limit of one
+run, so its share of stage 1 is not measured.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
