@@ -37,20 +37,26 @@ Missed targets
 Targets not yet measured
 ------------------------
 
-- No block has passed a layout run. ``cld_cfg`` missed after two attempts:
-  the first stopped in clock-tree synthesis at the buffer limit with 2,715
-  hold buffers on its inputs, and the second ran out of memory in detailed
-  routing with 1,304 violations open. Its best figures, after global
-  routing, are setup +839 ps and hold +47 ps at the slow corner and +1,146 ps
-  and +36 ps at the fast corner (``make pnr PNR_UNIT=cld_cfg``).
-  ``cld_vc_alloc`` routes with no DRC violation and meets hold, but fails
-  setup by 492 ps at the slow corner and 222 ps at the fast corner
-  (``make pnr PNR_UNIT=cld_vc_alloc``), because its ports to the other router
-  units are given half a cycle each, which leaves nothing for its
-  request-to-grant path. The split must follow the stage-1 path. The input
-  unit and the switch allocator are set up and not run, and ``cld_route``
-  (52,615 cells) is too large for one run and is not split yet. The region
-  wrappers and the router were not placed.
+- Only ``cld_vc_alloc`` passes a layout run (``make pnr
+  PNR_UNIT=cld_vc_alloc``: setup +4.7 ps and +166 ps, hold +28.5 ps and
+  +34.5 ps at the slow and fast corners, no DRC violation, every net routed).
+  ``cld_cfg`` missed after two attempts: the first stopped in clock-tree
+  synthesis at the buffer limit with 2,715 hold buffers on its inputs, and
+  the second ran out of memory in detailed routing with 1,304 violations
+  open. Its best figures, after global routing, are setup +839 ps and hold
+  +47 ps at the slow corner and +1,146 ps and +36 ps at the fast corner
+  (``make pnr PNR_UNIT=cld_cfg``). ``cld_sw_alloc_xbar`` and
+  ``cld_input_unit`` were stopped in placement without a routed result,
+  ``cld_route`` (52,615 cells) is too large for one run and is not split, and
+  the region wrappers and interfaces were not laid out.
+- Stage 1 of the router may not fit 480 MHz after placement at full width.
+  With the cycle divided among the router units as :doc:`implementation`
+  states, the switch allocator's request-to-pop path misses its share by
+  338 ps after global placement at the slow corner (it takes about
+  1,280 ps), and the input-unit fronts use their whole share before any
+  wire. The whole router's netlist meets the clock by +361 ps without wires,
+  and a 64-bit router of earlier RTL met it by +6 ps after placement, so
+  the margin left for wires is small and unmeasured at full width.
 - The west-region wrappers (``cld_syn_region_wrap_west`` and
   ``cld_syn_region_wrap_stream_west``) have never been synthesized.
   ``make synth`` over every block takes more than two hours.

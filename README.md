@@ -176,9 +176,11 @@ timing them. A 64-bit-payload router from earlier RTL met the clock by +6 ps
 after placement (`make place SYNTH_DESIGN=cld_syn_router_narrow`). The
 west-region wrappers have never been synthesized.
 
-Layout runs (`make pnr`) have not yet passed on any unit. `cld_cfg` missed
-after two attempts, and `cld_vc_alloc` routes clean but fails setup on the
-budgets between router units. The runs and their figures are in
+Layout runs (`make pnr`) take the router unit by unit. `cld_vc_alloc`
+passes at both corners with every net routed and no DRC violation. `cld_cfg`
+missed after two attempts, and the switch allocator and input unit were
+stopped in placement, where the switch allocator's stage-1 path misses its
+share of the cycle. The runs and their figures are in
 `doc/implementation.rst`. `make gate` passes: the netlist of the smallest
 memory build (one router, one initiator, one region wrapper, the
 configuration block) leaves reset from unknown state with every checked
