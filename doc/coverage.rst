@@ -110,26 +110,27 @@ current design, in which all twelve covered testbenches passed.
      - 160/160 (100.0%)
      - 807/812 (99.4%)
    * - ``rtl/common``
-     - 267/267 (100.0%)
-     - 2,699/2,807 (96.2%)
+     - 256/275 (93.1%)
+     - 2,738/2,854 (95.9%)
    * - ``rtl/ni``
-     - 1,851/1,851 (100.0%)
-     - 5,005/5,064 (98.8%)
+     - 1,922/1,922 (100.0%)
+     - 5,213/5,272 (98.9%)
    * - ``rtl/router``
-     - 543/543 (100.0%)
-     - 3,273/3,278 (99.8%)
+     - 578/578 (100.0%)
+     - 3,460/3,462 (99.9%)
    * - ``rtl/top``
-     - 21/21 (100.0%)
-     - 50/56 (89.3%)
+     - 20/20 (100.0%)
+     - 48/54 (88.9%)
    * - Total
-     - 2,842/2,842 (100.0%), target 90% met
-     - 11,834/12,017 (98.5%), target 90% met
+     - 2,936/2,955 (99.4%), target 90% met
+     - 12,266/12,454 (98.5%), target 90% met
 
-The exclusions remove 46 lines and 46 branches. A line point is hit as soon
+The exclusions remove 39 lines and 44 branches. A line point is hit as soon
 as its block runs, so the branch figure is the one that shows untested
 logic. The files with the lowest branch figures are ``cld_pkg``, whose
 run-time functions are called with few argument values, ``cld_ni_net_decode``
 and ``cld_ni_net_regs``, whose table-building functions do not take every
 arm for every configuration, and ``cld_fifo``, whose tied-off flush and
-single-entry pointer arms count as missed. All 31 cover points of the three
-test plans had a passing test in that run.
+single-entry pointer arms count as missed. All 33 cover points of the three
+test plans had a passing test in that run. The 19 missed lines are in
+``cld_pkg``, whose functions that only elaboration calls show no hits.

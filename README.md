@@ -148,7 +148,7 @@ Measured results against the targets of the requirements:
 | Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 3, 1, 3 and 2 cycles | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
-| RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | COVERAGE_RESULT | `make coverage` |
+| RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 99.4% of Verilator line points (2,936 of 2,955), 98.5% of branches (12,266 of 12,454), 39 lines and 44 branches excluded with reasons | `make coverage` |
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
 | Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
 
