@@ -28,11 +28,12 @@ Missed targets
   packet waits downstream, and the links around the center region saturate
   first. The experiments on modified copies are listed in
   :doc:`verification_mesh`.
-- ``.ci/run`` takes 60 minutes on two cores (``taskset -c 0,1``), against
-  the 30 minutes aimed at. The test stage takes 38 minutes of it, mostly
-  compiling the testbenches, the small ones with coverage, and the Verilator
-  lint of the two 8x8 builds takes 8 minutes. The router proof takes 8
-  minutes and the mutants 5.
+- ``.ci/run`` takes 37 minutes on two cores (``taskset -c 0,1``), against
+  the 30 minutes aimed at, measured while other builds used the remaining
+  cores. The test stage takes 17 minutes of it, mostly compiling the
+  testbenches, the Verilator lint of the two 8x8 builds 6, the proofs and
+  their harness simulations 11, and the mutants 4. The 3x3 mesh harness alone
+  takes about 4 minutes to prove and 3 to build and run in Verilator.
 
 Targets not yet measured
 ------------------------

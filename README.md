@@ -200,4 +200,9 @@ Verilator with the properties as concurrent assertions. These depths are
 short of what the requirements ask, and the stream receiver has no proof
 (`doc/formal.rst`, `doc/known_issues.rst`).
 
-CI_PARAGRAPH
+`.ci/run` on two cores (`taskset -c 0,1`) passed in 2,239 s (37 minutes)
+against the 30 minutes aimed at, while synthesis and layout runs used the
+other cores of the machine: lint 354 s, test 1,001 s (242 tests, coverage on
+the unit and small-configuration testbenches), coverage 5 s, elab 21 s,
+formal 641 s (four proofs and three harness simulations) and mutants 217 s
+(34 killed, 2 waived).
