@@ -24,6 +24,46 @@ fails, errors, times out (``TASK_TIMEOUT``, 1200 s by default) or ends
 undecided counts as failed, and so does a missing tool, an empty proof folder
 or a simulation without ``PASS`` at its end.
 
+.. list-table:: Wall times in one ``.ci/run`` on two cores (``taskset -c 0,1``)
+   :header-rows: 1
+
+   * - Task or simulation
+     - Engine and mode
+     - Result
+     - Wall time
+   * - ``formal/cld_router/credit``
+     - ``smtbmc yices``, k-induction
+     - full proof
+     - 51 s
+   * - ``formal/cld_router/packet``
+     - ``abc bmc3``, depth 6
+     - bounded proof
+     - 199 s
+   * - ``formal_mesh/cld_mesh``
+     - ``abc bmc3``, depth 6
+     - bounded proof
+     - 266 s
+   * - ``formal_iface/cld_rob/order``
+     - ``abc bmc3``, depth 9
+     - bounded proof
+     - 23 s
+   * - ``cld_router_formal_tb``
+     - Verilator
+     - pass
+     - 29 s
+   * - ``cld_mesh_formal_tb``
+     - Verilator
+     - pass
+     - 259 s
+   * - ``cld_rob_formal_tb``
+     - Verilator
+     - pass
+     - 13 s
+
+The whole of ``make formal`` took 641 s in that run, with two tasks at a
+time. The times given with each harness below were taken earlier, on a
+loaded machine.
+
 One router
 ----------
 

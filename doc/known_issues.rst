@@ -33,7 +33,7 @@ Missed targets
   cores. The test stage takes 17 minutes of it, mostly compiling the
   testbenches, the Verilator lint of the two 8x8 builds 6, the proofs and
   their harness simulations 11, and the mutants 4. The 3x3 mesh harness alone
-  takes about 4 minutes to prove and 3 to build and run in Verilator.
+  takes about 4.5 minutes to prove and 4.5 to build and run in Verilator.
 
 Targets not yet measured
 ------------------------
