@@ -61,9 +61,10 @@ Targets not yet measured
 - The west-region wrappers (``cld_syn_region_wrap_west`` and
   ``cld_syn_region_wrap_stream_west``) have never been synthesized.
   ``make synth`` over every block takes more than two hours.
-- Every 8x8 mesh measurement in ``make measure`` was run once on the
-  current design (results in :doc:`verification_mesh`). Each was run once,
-  on seed 1 of the simulator, and no spread over seeds has been measured.
+- The express bound was measured on four testbench seeds and the open-loop
+  sweeps on two. Every other 8x8 mesh measurement in ``make measure`` was run
+  once, on seed 1 of the simulator, and no spread over seeds has been
+  measured (results in :doc:`verification_mesh`).
 
 Features not yet built
 ----------------------
@@ -90,9 +91,8 @@ Weaknesses
 ----------
 
 - The synthesized stream region wrapper meets the network clock by +500 ps
-  (``make synth SYNTH_DESIGN=cld_region_wrap_stream``), the smallest margin of
-  any block but the router. It has not been placed, and placement took 339 ps
-  from the margin of a 64-bit router. The worst path runs from an access
+  (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). It has not been
+  placed, and placement took 339 ps from the margin of a 64-bit router. The worst path runs from an access
   point's transmit input to the fill pointer of its packet buffers.
 - The Verilator lint of each 8x8 build takes about six minutes of processor
   time and 4 GiB, because Verilator writes the logic of every router and
