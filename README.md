@@ -38,10 +38,10 @@ point a 256-bit stream pair, for layer-to-layer activation forwarding.
 | folder | contents |
 | --- | --- |
 | `rtl/` | SystemVerilog RTL and the file lists of the two builds (`cld_noc_mem.f`, `cld_noc_stream.f`) |
-| `dv/` | testbenches, the C reference model, proof harness, Murphi models, mutant table |
+| `dv/` | testbenches, the C reference model, proof harnesses, Murphi models, mutant table, gate-level testbench |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst` |
 | `sw/` | C register header `cld_regs.h` |
-| `syn/` | elaboration check, synthesis and timing set-up for the OpenROAD flow |
+| `syn/` | elaboration and top checks, port budgets, synthesis, layout and gate-level set-up for the OpenROAD flow |
 
 The stream build (`cld_noc_stream`) replaces the initiator interfaces with
 `cld_ni_stream` and the region wrappers with `cld_region_wrap_stream`, and
