@@ -196,6 +196,17 @@ A region slave must meet these rules.
 - It may return responses of different IDs in any order.
 - It sits in the network clock domain and is reset with ``rst_noc_n``.
 
+Stream build
+------------
+
+The tile and access-point ports and the registers of the stream build are
+specified in :doc:`stream`. Every stream register write, RX_WINDOW included,
+needs STATUS.DRAINED. A write of a receive window while its flow receives is
+therefore refused with PSLVERR and the window stays as it was. Under drain
+you can move a window and change its size in mid-sequence. The expected
+sequence number and the sender's credits are kept, and the next packet of
+the flow lands in the new window (:doc:`stream`, Changing a receive window).
+
 Ordering
 --------
 
