@@ -265,7 +265,8 @@ and dropped (see :doc:`verification_mesh`).
        while its packet holds the output VC.
      - medium
      - Lateness ranks heads only. Flits of an express packet that holds its
-       output VC rank above every express head.
+       output VC rank on the top level, beside the latest express heads, and
+       age decides between them.
      - ``router/express_contention``, ``router/random_express_heavy``
    * - V2
      - Under sustained express overload a head's lateness passes 127, the

@@ -419,11 +419,13 @@ grantable and has a credit, so a head that waits for a held VC never takes
 the input port from the other VCs. Both stages
 rank requests in this order, with the oldest winning within a rank:
 
-1. express flits of a packet that holds its output VC;
-2. express heads, by lateness (8 cycles or more, 4 to 7, less than 4);
-3. best-effort flits of a packet that holds its output VC, and flits of a
+1. express flits of a packet that holds its output VC, and express heads 8
+   or more cycles late;
+2. express heads 4 to 7 cycles late;
+3. express heads less than 4 cycles late;
+4. best-effort flits of a packet that holds its output VC, and flits of a
    packet being sunk;
-4. speculative best-effort heads.
+5. speculative best-effort heads.
 
 An arbiter's age order is only updated by a grant that is used. A best-effort
 flit therefore never wins an input or output arbiter against an express flit.
@@ -463,8 +465,10 @@ the one with the least slack left. Lateness does not change the zero-load
 latency, and best-effort traffic still ranks below every express flit.
 
 Lateness ranks heads only. Every flit of an express packet that already
-holds its output VC ranks above all express heads, so a multi-flit express
-packet finishes before a late head takes its VC.
+holds its output VC ranks on the top level, beside the heads 8 or more cycles
+late, and age decides between them. A body flit therefore never ranks by a
+stamp it does not carry, and it cannot be passed for longer than the age
+order allows.
 
 A head is never ahead of its schedule, so every lateness from 8 to 255 ranks
 on the top level. A head that is 256 cycles late or more wraps, and it ranks
