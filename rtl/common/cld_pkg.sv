@@ -774,4 +774,16 @@ package cld_pkg;
     return (value <= 2) ? 1 : $clog2(value);
   endfunction
 
+  // Index of the set bit of a one-hot vector of up to 64 bits, zero when none is set.
+  // Callers pass the vector widened to 64 bits and take the low bits of the result,
+  // so the OR tree that synthesis builds covers only the bits that exist.
+  function automatic logic [5:0] onehot_index(logic [63:0] onehot);
+    logic [5:0] index;
+    index = '0;
+    for (int i = 0; i < 64; i++) begin
+      index = index | (onehot[i] ? 6'(i) : 6'd0);
+    end
+    return index;
+  endfunction
+
 endpackage
