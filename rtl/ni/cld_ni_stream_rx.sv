@@ -5,9 +5,11 @@ module cld_ni_stream_rx
 #(
     parameter type flit_t = cld_flit_t,
     parameter type credit_t = cld_credit_t,
-    localparam int unsigned Flows = StreamFlows,
-    localparam int unsigned FlowIndexWidth = $clog2(StreamFlows),
-    localparam int unsigned SlotWidth = $clog2(StreamSlots)
+    parameter int unsigned FLOWS = StreamFlows,
+    parameter int unsigned SLOTS = StreamSlots,
+    localparam int unsigned Flows = FLOWS,
+    localparam int unsigned FlowIndexWidth = $clog2(FLOWS),
+    localparam int unsigned SlotWidth = $clog2(SLOTS)
 ) (
     input logic      clk_i,
     input logic      rst_ni,
@@ -55,14 +57,14 @@ module cld_ni_stream_rx
     output logic idle_o
 );
 
-  localparam int unsigned Slots = StreamSlots;
+  localparam int unsigned Slots = SLOTS;
   localparam int unsigned ReqVcs = 3;
   localparam int unsigned WordIndexWidth = $clog2(WordsPerBlock);
   localparam int unsigned DataWidth = WordBytes * 8;
   localparam int unsigned StreamHeaderWidth = $bits(cld_stream_header_t);
   localparam int unsigned LinkCountWidth = $clog2(VcDepth + 1);
   localparam int unsigned RefusedDepth = 3 * VcDepth;
-  localparam int unsigned HeldWidth = $clog2(StreamSlots + 2);
+  localparam int unsigned HeldWidth = $clog2(SLOTS + 2);
 
   typedef logic [FlowIndexWidth-1:0] flow_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -252,12 +254,7 @@ module cld_ni_stream_rx
       .update_i(link_wait_any != '0)
   );
 
-  always_comb begin
-    link_vc = '0;
-    for (int v = 0; v < NumVcs; v++) begin
-      link_vc = link_vc | (link_grant[v] ? cld_vc_t'(v) : '0);
-    end
-  end
+  assign link_vc = cld_vc_t'(onehot_index(64'(link_grant)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,12 +442,7 @@ module cld_ni_stream_rx
       .update_i(load)
   );
 
-  always_comb begin
-    load_flow = '0;
-    for (int f = 0; f < Flows; f++) begin
-      load_flow = load_flow | (grant[f] ? flow_t'(f) : '0);
-    end
-  end
+  assign load_flow = flow_t'(onehot_index(64'(grant)));
 
   assign load_slot = head_slot_q[load_flow];
   assign load_drop = side_reset_i || skip_q[load_flow];
@@ -512,7 +504,10 @@ module cld_ni_stream_rx
   end
 
   // Read packets out in order
-  cld_ni_stream_rx_read u_read (
+  cld_ni_stream_rx_read #(
+      .FLOWS(FLOWS),
+      .SLOTS(SLOTS)
+  ) u_read (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .side_reset_i      (side_reset_i),
@@ -578,12 +573,7 @@ module cld_ni_stream_rx
       .update_i(stage)
   );
 
-  always_comb begin
-    owed_flow = '0;
-    for (int f = 0; f < Flows; f++) begin
-      owed_flow = owed_flow | (pick_grant[f] ? flow_t'(f) : '0);
-    end
-  end
+  assign owed_flow = flow_t'(onehot_index(64'(pick_grant[Flows-1:0])));
 
   assign pick_refused = pick_grant[Flows];
   assign stage = (!staged_q || credit_packet_taken_i) && (pick_request != '0);

@@ -3,8 +3,10 @@
 module cld_ni_stream_rx_read
   import cld_pkg::*;
 #(
-    localparam int unsigned FlowIndexWidth = $clog2(StreamFlows),
-    localparam int unsigned SlotWidth = $clog2(StreamSlots),
+    parameter int unsigned FLOWS = StreamFlows,
+    parameter int unsigned SLOTS = StreamSlots,
+    localparam int unsigned FlowIndexWidth = $clog2(FLOWS),
+    localparam int unsigned SlotWidth = $clog2(SLOTS),
     localparam int unsigned WordIndexWidth = $clog2(WordsPerBlock),
     localparam int unsigned DataWidth = WordBytes * 8
 ) (
@@ -151,7 +153,7 @@ module cld_ni_stream_rx_read
     assign bank_read[w]  = issue && !drop_now && !cur_abort_q && (cur_word_q == word_t'(w));
 
     cld_ram_1p #(
-        .WORDS(StreamSlots),
+        .WORDS(SLOTS),
         .WIDTH(DataWidth)
     ) u_bank (
         .clk_i  (clk_i),
@@ -221,7 +223,7 @@ module cld_ni_stream_rx_read
 
 `ifndef SYNTHESIS
   // Assertions
-  logic [StreamSlots-1:0][WordsPerBlock-1:0] words_seen_q;
+  logic [SLOTS-1:0][WordsPerBlock-1:0] words_seen_q;
   logic [WordsPerBlock-1:0] bank_read_q;
 
   // Note the banks read in the last cycle
