@@ -9,24 +9,24 @@ module cld_stream_rx_formal
     // verilator lint_on SYNCASYNCNET
 
     // Receive contexts, sampled during reset
-    input logic          [1:0]                    cfg_enable_i,
-    input cld_endpoint_t [1:0]                    cfg_src_i,
+    input logic          [1:0]      cfg_enable_i,
+    input cld_endpoint_t [1:0]      cfg_src_i,
     input logic          [1:0][1:0] cfg_base_i,
-    input logic          [1:0][              1:0] cfg_size_i,
-    input logic          [1:0][              1:0] cfg_tx_window_i,
-    input cld_endpoint_t                                cfg_stray_i,
+    input logic          [1:0][1:0] cfg_size_i,
+    input logic          [1:0][1:0] cfg_tx_window_i,
+    input cld_endpoint_t            cfg_stray_i,
 
     // Free choices of the network
-    input logic                     net_valid_i,
-    input logic [              2:0] net_vc_i,
-    input logic                     net_stray_i,
-    input logic                     net_flow_i,
+    input logic       net_valid_i,
+    input logic [2:0] net_vc_i,
+    input logic       net_stray_i,
+    input logic       net_flow_i,
     input logic [1:0] net_pick_i,
-    input logic [              1:0] net_word_last_i,
-    input logic                     net_frame_last_i,
-    input logic                     net_last_single_i,
-    input logic                     net_abort_i,
-    input logic [              6:0] net_credits_i,
+    input logic [1:0] net_word_last_i,
+    input logic       net_frame_last_i,
+    input logic       net_last_single_i,
+    input logic       net_abort_i,
+    input logic [6:0] net_credits_i,
 
     // Free choices of the endpoint side and the injector
     input logic ready_i,
@@ -64,98 +64,98 @@ module cld_stream_rx_formal
   endfunction
 
   // Receive contexts
-  logic          [Flows-1:0]                       enable_q;
-  cld_endpoint_t [Flows-1:0]                       src_q;
-  slot_t         [Flows-1:0]                       base_q;
-  logic          [Flows-1:0][                 1:0] size_q;
-  logic          [Flows-1:0][                 1:0] tx_window_q;
-  cld_endpoint_t                                   stray_q;
-  window_t       [Flows-1:0]                       size;
-  window_t       [Flows-1:0]                       tx_window;
-  logic                                            cfg_legal;
-  logic          [Flows-1:0]                       loaded_q;
-  logic          [Flows-1:0]                       load_window;
-  logic          [Flows-1:0]                       rx_enable;
-  slot_t         [Flows-1:0]                       rx_base;
-  window_t       [Flows-1:0]                       rx_size;
-  slot_t                                           load_base;
-  window_t                                         load_size;
+  logic               [ Flows-1:0]                     enable_q;
+  cld_endpoint_t      [ Flows-1:0]                     src_q;
+  slot_t              [ Flows-1:0]                     base_q;
+  logic               [ Flows-1:0][               1:0] size_q;
+  logic               [ Flows-1:0][               1:0] tx_window_q;
+  cld_endpoint_t                                       stray_q;
+  window_t            [ Flows-1:0]                     size;
+  window_t            [ Flows-1:0]                     tx_window;
+  logic                                                cfg_legal;
+  logic               [ Flows-1:0]                     loaded_q;
+  logic               [ Flows-1:0]                     load_window;
+  logic               [ Flows-1:0]                     rx_enable;
+  slot_t              [ Flows-1:0]                     rx_base;
+  window_t            [ Flows-1:0]                     rx_size;
+  slot_t                                               load_base;
+  window_t                                             load_size;
 
   // Senders
-  seq_t          [Flows-1:0]                       credited_q;
-  logic          [Flows-1:0][           Slots-1:0] sent_q;
-  logic          [Flows-1:0][           Slots-1:0] arrived_q;
-  logic          [Flows-1:0][           Slots-1:0] pending_q;
-  word_t         [Flows-1:0][           Slots-1:0] word_last_q;
-  logic          [Flows-1:0][           Slots-1:0] frame_last_q;
-  logic          [Flows-1:0][           Slots-1:0] last_single_q;
-  logic          [Flows-1:0][           Slots-1:0] abort_q;
-  logic          [    2:0]                         stray_owed_q;
+  seq_t               [ Flows-1:0]                     credited_q;
+  logic               [ Flows-1:0][         Slots-1:0] sent_q;
+  logic               [ Flows-1:0][         Slots-1:0] arrived_q;
+  logic               [ Flows-1:0][         Slots-1:0] pending_q;
+  word_t              [ Flows-1:0][         Slots-1:0] word_last_q;
+  logic               [ Flows-1:0][         Slots-1:0] frame_last_q;
+  logic               [ Flows-1:0][         Slots-1:0] last_single_q;
+  logic               [ Flows-1:0][         Slots-1:0] abort_q;
+  logic               [       2:0]                     stray_owed_q;
 
   // Packets open on the request VCs
-  logic          [ReqVcs-1:0]                      vc_open_q;
-  logic          [ReqVcs-1:0]                      vc_stray_q;
-  logic          [ReqVcs-1:0]                      vc_flow_q;
-  seq_t          [ReqVcs-1:0]                      vc_seq_q;
-  word_t         [ReqVcs-1:0]                      vc_word_q;
-  word_t         [ReqVcs-1:0]                      vc_word_last_q;
-  link_count_t   [ NumVcs-1:0]                     link_credits_q;
+  logic               [ReqVcs-1:0]                     vc_open_q;
+  logic               [ReqVcs-1:0]                     vc_stray_q;
+  logic               [ReqVcs-1:0]                     vc_flow_q;
+  seq_t               [ReqVcs-1:0]                     vc_seq_q;
+  word_t              [ReqVcs-1:0]                     vc_word_q;
+  word_t              [ReqVcs-1:0]                     vc_word_last_q;
+  link_count_t        [NumVcs-1:0]                     link_credits_q;
 
   // Network flit
-  cld_flit_t                                       flit;
-  cld_stream_header_t                              header;
-  logic                                            request;
-  logic          [    1:0]                         vc_index;
-  logic                                            send_head;
-  logic                                            send_body;
-  logic                                            send_credit;
-  logic                                            send_stray;
-  seq_t                                            pick_seq;
-  slot_t                                           pick_slot;
-  logic                                            send_tail;
-  slot_t                                           body_slot;
-  logic                                            stray_head_q;
-  logic                                            credit_sent_q;
-  cld_stream_header_t                              credit_sent_header_q;
+  cld_flit_t                                           flit;
+  cld_stream_header_t                                  header;
+  logic                                                request;
+  logic               [       1:0]                     vc_index;
+  logic                                                send_head;
+  logic                                                send_body;
+  logic                                                send_credit;
+  logic                                                send_stray;
+  seq_t                                                pick_seq;
+  slot_t                                               pick_slot;
+  logic                                                send_tail;
+  slot_t                                               body_slot;
+  logic                                                stray_head_q;
+  logic                                                credit_sent_q;
+  cld_stream_header_t                                  credit_sent_header_q;
 
   // Receiver ports
-  cld_credit_t                                     credit;
-  cld_stream_word_t                                word;
-  logic                                            valid;
-  logic                                            return_valid;
-  cld_endpoint_t                                   return_src;
-  window_t                                         return_count;
-  logic                                            credit_packet_valid;
-  cld_stream_header_t                              credit_packet;
-  logic                                            packet_discard;
+  cld_credit_t                                         credit;
+  cld_stream_word_t                                    word;
+  logic                                                valid;
+  logic                                                return_valid;
+  cld_endpoint_t                                       return_src;
+  window_t                                             return_count;
+  logic                                                credit_packet_valid;
+  cld_stream_header_t                                  credit_packet;
+  logic                                                packet_discard;
   // verilator lint_off UNUSEDSIGNAL
-  logic          [Flows-1:0][      StreamSeqWidth-1:0] expected;
-  logic          [Flows-1:0]                       busy;
-  logic                                            idle;
+  logic               [ Flows-1:0][StreamSeqWidth-1:0] expected;
+  logic               [ Flows-1:0]                     busy;
+  logic                                                idle;
   // verilator lint_on UNUSEDSIGNAL
 
   // Receive port order
-  seq_t          [Flows-1:0]                       out_seq_q;
-  word_t         [Flows-1:0]                       out_word_q;
-  logic                                            frame_open_q;
-  logic                                            frame_flow_q;
-  logic          [Flows-1:0]                       peer_match;
-  logic                                            out_flow;
-  slot_t                                           out_slot;
-  logic                                            out_end;
-  logic                                            credit_flow_hit;
-  logic                                            credit_flow;
+  seq_t               [ Flows-1:0]                     out_seq_q;
+  word_t              [ Flows-1:0]                     out_word_q;
+  logic                                                frame_open_q;
+  logic                                                frame_flow_q;
+  logic               [ Flows-1:0]                     peer_match;
+  logic                                                out_flow;
+  slot_t                                               out_slot;
+  logic                                                out_end;
+  logic                                                credit_flow_hit;
+  logic                                                credit_flow;
 
   // Checks
-  logic                                            link_spare;
-  logic                                            discard_wrong;
-  logic                                            return_wrong;
-  logic                                            credit_wrong;
-  logic                                            window_spare;
-  logic                                            word_unknown;
-  logic                                            word_early;
-  logic                                            word_wrong;
-  logic                                            word_interleave;
+  logic                                                link_spare;
+  logic                                                discard_wrong;
+  logic                                                return_wrong;
+  logic                                                credit_wrong;
+  logic                                                window_spare;
+  logic                                                word_unknown;
+  logic                                                word_early;
+  logic                                                word_wrong;
+  logic                                                word_interleave;
 
   // Sample the receive contexts during reset
   always_ff @(posedge clk_i) begin
@@ -206,12 +206,12 @@ module cld_stream_rx_formal
 
   always_comb begin
     load_window = '0;
-    load_base = '0;
-    load_size = '0;
+    load_base   = '0;
+    load_size   = '0;
     for (int f = 0; f < Flows; f++) begin
       rx_enable[f] = enable_q[f] && loaded_q[f];
-      rx_base[f] = loaded_q[f] ? base_q[f] : '0;
-      rx_size[f] = loaded_q[f] ? size[f] : '0;
+      rx_base[f]   = loaded_q[f] ? base_q[f] : '0;
+      rx_size[f]   = loaded_q[f] ? size[f] : '0;
     end
     if (!loaded_q[0]) begin
       load_window[0] = 1'b1;
@@ -260,8 +260,12 @@ module cld_stream_rx_formal
             32'(net_pick_i) < 32'(tx_window[net_flow_i]) && !sent_q[net_flow_i][pick_slot] &&
             !pending_q[net_flow_i][pick_slot]);
         send_tail = net_abort_i;
-        header.keep = {keep_of(net_flow_i, pick_seq, 2'd3), keep_of(net_flow_i, pick_seq, 2'd2),
-                       keep_of(net_flow_i, pick_seq, 2'd1), keep_of(net_flow_i, pick_seq, 2'd0)};
+        header.keep = {
+          keep_of(net_flow_i, pick_seq, 2'd3),
+          keep_of(net_flow_i, pick_seq, 2'd2),
+          keep_of(net_flow_i, pick_seq, 2'd1),
+          keep_of(net_flow_i, pick_seq, 2'd0)
+        };
         header.word_last = net_word_last_i;
         header.last_single = net_last_single_i;
         header.frame_last = net_frame_last_i;
@@ -460,10 +464,10 @@ module cld_stream_rx_formal
         (!pending_q[out_flow][out_slot] || !arrived_q[out_flow][out_slot]);
     word_wrong = valid && peer_match != '0 && (abort_q[out_flow][out_slot] ?
         (word.keep != '0 || !word.error || !word.last || word.single) :
-        (word.data[TagWidth-1:0] != tag_of(1'b0, out_flow, out_seq_q[out_flow], out_word_q[out_flow]) ||
-         word.keep != keep_of(out_flow, out_seq_q[out_flow], out_word_q[out_flow]) ||
-         word.error || word.last != (out_end && frame_last_q[out_flow][out_slot]) ||
-         word.single != (out_end && last_single_q[out_flow][out_slot])));
+        (word.data[TagWidth-1:0] != tag_of(1'b0, out_flow, out_seq_q[out_flow], out_word_q[out_flow]
+        ) || word.keep != keep_of(out_flow, out_seq_q[out_flow], out_word_q[out_flow]) ||
+        word.error || word.last != (out_end && frame_last_q[out_flow][out_slot]) ||
+        word.single != (out_end && last_single_q[out_flow][out_slot])));
     word_interleave = valid && frame_open_q && out_flow != frame_flow_q;
   end
 

@@ -16,7 +16,8 @@ module cld_stream_rx_formal_sva (
 );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_legal)
-  else $error("cld_stream_rx_formal: receive contexts the register block or software would not set");
+  else
+    $error("cld_stream_rx_formal: receive contexts the register block or software would not set");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_spare && !discard_wrong)
   else $error("cld_stream_rx_formal: link credit returned twice or packet refused wrongly");

@@ -93,7 +93,7 @@ module cld_stream_rx_formal_tb
 
   initial begin
     words_out = 0;
-    refused = 0;
+    refused   = 0;
     draw();
     for (int e = 0; e < Episodes; e++) begin
       // Reset with a new set of contexts that the register block accepts
