@@ -7,6 +7,8 @@ build_root=${BUILD_ROOT:-build}/formal
 jobs=${FORMAL_JOBS:-$(nproc)}
 task_timeout=${TASK_TIMEOUT:-1200}
 sim_timeout=${SIM_TIMEOUT:-600}
+# Compile the simulations and their runtime at -O1, which builds much faster than the default -Os
+opt_level=${OPT_FAST:--O1}
 mkdir -p "$build_root"
 passed=0
 failed=0
@@ -40,13 +42,43 @@ run_task() {
   echo $((SECONDS - start)) >"$dir.seconds"
 }
 
+# Build and run one harness simulation and leave its result in its folder
+run_sim() {
+  local sim_dir=$1 file_list=$2 top=$3
+  shift 3
+  local start=$SECONDS rc=0
+  mkdir -p "$sim_dir"
+  rm -f "$sim_dir/result"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --build-jobs 1 -MAKEFLAGS "OPT_FAST=$opt_level OPT_SLOW=$opt_level OPT_GLOBAL=$opt_level" \
+      -f "$file_list" --top-module "$top" -Mdir "$sim_dir" -o Vtb \
+      >"$sim_dir/build.log" 2>&1; then
+    echo "build, log $sim_dir/build.log" >"$sim_dir/result"
+    return
+  fi
+  timeout "$sim_timeout" "$sim_dir/Vtb" +verilator+seed+1 "$@" >"$sim_dir/run.log" 2>&1 || rc=$?
+  if [ "$rc" -eq 0 ] && tail -n 5 "$sim_dir/run.log" | grep -qw PASS &&
+      ! grep -q "%Error" "$sim_dir/run.log"; then
+    echo "pass $((SECONDS - start)) s" >"$sim_dir/result"
+  else
+    echo "exit $rc, log $sim_dir/run.log" >"$sim_dir/result"
+  fi
+}
+
+# Wait for a free core
+wait_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+}
+
 # Collect the proof folders
 folders=(dv/formal)
 for folder in dv/formal_*/; do
   [ -d "$folder" ] && folders+=("${folder%/}")
 done
 
-# Start every task of every proof file, at most FORMAL_JOBS at a time
+# Start every task of every proof file, at most FORMAL_JOBS jobs at a time
 names=()
 dirs=()
 for folder in "${folders[@]}"; do
@@ -80,15 +112,42 @@ for folder in "${folders[@]}"; do
       fi
       mkdir -p "$build_root/$group"
       rm -rf "$dir" "$dir.seconds"
-      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-        wait -n
-      done
+      wait_slot
       echo "[run] $name"
       run_task "$sby_file" "$task" "$dir" "$dir.log" &
       names+=("$name")
       dirs+=("$dir")
     done
   done
+done
+
+# Start the simulations in the same pool
+# Each simulation build takes one core beside the proofs rather than waiting for all of them,
+# because the C++ compiler of the mesh harness takes about as long as the longest proof.
+sim_names=()
+sim_dirs=()
+for folder in "${folders[@]}"; do
+  [ -f "$folder/sim.txt" ] || continue
+  group=$(basename "$folder")
+  while read -r top file_list plusargs <&3; do
+    case "$top" in
+      '' | '#'*) continue ;;
+    esac
+    if [ -z "${file_list:-}" ]; then
+      report "$group/sim.txt" fail "line without a file list: $top"
+      continue
+    fi
+    if [ ! -f "$folder/$file_list" ]; then
+      report "$group/sim/$top" fail "file list $folder/$file_list not found"
+      continue
+    fi
+    wait_slot
+    echo "[build] $group/$top ${plusargs:-}"
+    # shellcheck disable=SC2086
+    run_sim "$build_root/$group/sim_$top" "$folder/$file_list" "$top" ${plusargs:-} &
+    sim_names+=("$group/sim/$top")
+    sim_dirs+=("$build_root/$group/sim_$top")
+  done 3<"$folder/sim.txt"
 done
 wait
 
@@ -110,53 +169,15 @@ for i in "${!names[@]}"; do
   fi
 done
 
-# Build and run one harness simulation
-run_sim() {
-  local folder=$1 top=$2 file_list=$3
-  shift 3
-  local group sim_dir start rc
-  group=$(basename "$folder")
-  sim_dir="$build_root/$group/sim_$top"
-  mkdir -p "$sim_dir"
-  if [ ! -f "$folder/$file_list" ]; then
-    report "$group/sim/$top" fail "file list $folder/$file_list not found"
-    return
-  fi
-  echo "[build] $group/$top"
-  start=$SECONDS
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --build-jobs "$jobs" -f "$folder/$file_list" --top-module "$top" -Mdir "$sim_dir" -o Vtb \
-      >"$sim_dir/build.log" 2>&1; then
-    report "$group/sim/$top" fail "build, log $sim_dir/build.log"
-    tail -n 20 "$sim_dir/build.log"
-    return
-  fi
-  echo "[run] $group/$top $*"
-  rc=0
-  timeout "$sim_timeout" "$sim_dir/Vtb" +verilator+seed+1 "$@" >"$sim_dir/run.log" 2>&1 || rc=$?
-  if [ "$rc" -eq 0 ] && tail -n 5 "$sim_dir/run.log" | grep -qw PASS &&
-      ! grep -q "%Error" "$sim_dir/run.log"; then
-    report "$group/sim/$top" pass "$((SECONDS - start)) s"
+# Report each simulation
+for i in "${!sim_names[@]}"; do
+  result=$(cat "${sim_dirs[$i]}/result" 2>/dev/null || echo "no result")
+  if [ "${result%% *}" = pass ]; then
+    report "${sim_names[$i]}" pass "${result#pass }"
   else
-    report "$group/sim/$top" fail "exit $rc, log $sim_dir/run.log"
-    tail -n 5 "$sim_dir/run.log"
+    report "${sim_names[$i]}" fail "$result"
+    tail -n 5 "${sim_dirs[$i]}/run.log" 2>/dev/null
   fi
-}
-
-# Run the simulations each folder lists
-for folder in "${folders[@]}"; do
-  [ -f "$folder/sim.txt" ] || continue
-  while read -r top file_list plusargs <&3; do
-    case "$top" in
-      '' | '#'*) continue ;;
-    esac
-    if [ -z "${file_list:-}" ]; then
-      report "$(basename "$folder")/sim.txt" fail "line without a file list: $top"
-      continue
-    fi
-    # shellcheck disable=SC2086
-    run_sim "$folder" "$top" "$file_list" ${plusargs:-}
-  done 3<"$folder/sim.txt"
 done
 
 echo "$passed passed, $failed failed in $((SECONDS - total_start)) s"
