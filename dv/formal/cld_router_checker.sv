@@ -2,6 +2,7 @@
 
 module cld_router_checker
   import cld_pkg::*;
+  import cld_router_check_pkg::*;
 #(
     parameter cld_cfg_t CFG = CldDefaultCfg,
     parameter type flit_t = cld_flit_t,
@@ -37,19 +38,16 @@ module cld_router_checker
 
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
   localparam int unsigned LevelWidth = CreditWidth + 1;
-  localparam int unsigned WaitWidth = 4;
-  // Allow an express head eight cycles to reach the top lateness level
-  localparam int unsigned ExpressBound = NumPorts + 8;
-  localparam int unsigned EscapeBound = 2 * NumPorts;
 
   logic       [NumPorts-1:0]                              ejection;
   logic       [ NumDirs-1:0]                              router_link;
   cld_node_t  [ NumDirs-1:0]                              neighbour_id;
-  logic       [NumPorts-1:0][NumVcs-1:0][ LevelWidth-1:0] owed_q;
-  logic       [NumPorts-1:0][NumVcs-1:0][ LevelWidth-1:0] down_level_q;
-  logic       [NumPorts-1:0][NumVcs-1:0]                  down_open_q;
-  logic       [NumPorts-1:0][NumVcs-1:0][  WaitWidth-1:0] wait_q;
-  logic       [NumPorts-1:0][NumVcs-1:0]                  denied;
+  logic       [NumPorts-1:0][NumVcs-1:0][ LevelWidth-1:0] owed;
+  logic       [NumPorts-1:0][NumVcs-1:0][ LevelWidth-1:0] down_level;
+  logic       [NumPorts-1:0][NumVcs-1:0]                  down_open;
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [NumPorts-1:0][NumVcs-1:0]                  up_open;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic       [NumPorts-1:0][NumVcs-1:0]                  credit_spare;
   logic       [NumPorts-1:0][NumVcs-1:0]                  credit_high;
@@ -67,106 +65,58 @@ module cld_router_checker
   assign neighbour_id[PortSouth] = node_id_i - cld_node_t'(CFG.mesh_x);
   assign neighbour_id[PortWest] = node_id_i - cld_node_t'(1);
 
-  // Compare the routing fields of two routes
-  function automatic logic same_route(cld_route_t a, cld_route_t b);
-    return a.unroutable == b.unroutable && a.adaptive == b.adaptive && a.escape == b.escape;
-  endfunction
-
-  // Give the route a head has at a router, from that router's entry
-  function automatic cld_route_t route_at(cld_table_entry_t entry, cld_endpoint_t dst,
-                                          cld_node_t here, logic rsp);
-    cld_route_t route;
-    route = '0;
-    if (dst.node == here) begin
-      route.escape = dst.port;
-    end else begin
-      route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
-      route.adaptive   = entry.adaptive;
-      route.escape     = rsp ? entry.rsp_escape : entry.req_escape;
-    end
-    return route;
-  endfunction
-
   // Count owed credits upstream and buffered flits downstream
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q       <= '0;
-      down_level_q <= '0;
-      down_open_q  <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          logic taken;
-          logic given;
-          logic arrive;
-          logic leave;
-          taken  = port_present_i[p] && in_flit_i[p].valid && in_flit_i[p].vc == cld_vc_t'(v);
-          given  = in_credit_o[p].valid && in_credit_o[p].vc == cld_vc_t'(v);
-          arrive = out_flit_o[p].valid && out_flit_o[p].vc == cld_vc_t'(v);
-          leave  = out_credit_i[p].valid && out_credit_i[p].vc == cld_vc_t'(v);
-          if (taken && !given) begin
-            owed_q[p][v] <= owed_q[p][v] + 1'b1;
-          end else if (given && !taken && owed_q[p][v] != '0) begin
-            owed_q[p][v] <= owed_q[p][v] - 1'b1;
-          end
-          if (arrive && !leave) begin
-            down_level_q[p][v] <= down_level_q[p][v] + 1'b1;
-          end else if (leave && !arrive && down_level_q[p][v] != '0) begin
-            down_level_q[p][v] <= down_level_q[p][v] - 1'b1;
-          end
-          if (arrive) begin
-            down_open_q[p][v] <= !out_flit_o[p].tail;
-          end
-        end
-      end
-    end
-  end
+  cld_vc_level #(
+      .flit_t  (flit_t),
+      .credit_t(credit_t)
+  ) u_up_level (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .present_i(port_present_i),
+      .flit_i   (in_flit_i),
+      .credit_i (in_credit_o),
+      .level_o  (owed),
+      .open_o   (up_open)
+  );
+
+  cld_vc_level #(
+      .flit_t  (flit_t),
+      .credit_t(credit_t)
+  ) u_down_level (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .present_i('1),
+      .flit_i   (out_flit_o),
+      .credit_i (out_credit_i),
+      .level_o  (down_level),
+      .open_o   (down_open)
+  );
 
   // Count the cycles an escape or express head is refused a ready output VC
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        logic fixed;
-        fixed = (v != int'(VcReqAdaptive) && v != int'(VcRspAdaptive));
-        denied[p][v] = fixed && head_routable[p][v] && vc_req[p][v] &&
-            vc_req_port[p][v] < cld_port_t'(NumPorts) && vc_req_vc[p][v] < cld_vc_t'(NumVcs) &&
-            out_ready[vc_req_port[p][v]][vc_req_vc[p][v]] && !vc_gnt[p][v];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (!head_routable[p][v] || vc_gnt[p][v]) begin
-            wait_q[p][v] <= '0;
-          end else if (denied[p][v] && wait_q[p][v] != '1) begin
-            wait_q[p][v] <= wait_q[p][v] + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  cld_grant_wait u_grant_wait (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_routable_i(head_routable),
+      .vc_req_i       (vc_req),
+      .vc_req_port_i  (vc_req_port),
+      .vc_req_vc_i    (vc_req_vc),
+      .out_ready_i    (out_ready),
+      .vc_gnt_i       (vc_gnt),
+      .slow_grant_o   (slow_grant)
+  );
 
   // Evaluate the credit, grant and progress checks
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         logic arrive;
-        logic express;
         arrive = out_flit_o[p].valid && out_flit_o[p].vc == cld_vc_t'(v);
-        express = (v == int'(VcReqExpress) || v == int'(VcRspExpress));
         credit_spare[p][v] = in_credit_o[p].valid && in_credit_o[p].vc == cld_vc_t'(v) &&
-            owed_q[p][v] == '0;
+            owed[p][v] == '0;
         credit_high[p][v] = out_credit[p][v] > FullCredit;
-        overflow[p][v] = arrive && down_level_q[p][v] >= LevelWidth'(VcDepth);
-        interleave[p][v] = arrive && (out_flit_o[p].head == down_open_q[p][v]);
+        overflow[p][v] = arrive && down_level[p][v] >= LevelWidth'(VcDepth);
+        interleave[p][v] = arrive && (out_flit_o[p].head == down_open[p][v]);
         grant_held[p][v] = allocated[p][v] && busy_q[p][v];
-        slow_grant[p][v] = denied[p][v] &&
-            wait_q[p][v] >= WaitWidth'((express ? ExpressBound : EscapeBound) - 1);
       end
     end
   end
@@ -192,15 +142,10 @@ module cld_router_checker
       here = route_at(table_q[dst.node], dst, node_id_i, rsp);
 
       // A forwarded head had a usable entry
-      escape_ok = here.escape < cld_port_t'(NumPorts) && port_present_i[here.escape] &&
-          (ejection[here.escape] == at_dest);
-      escape_ok &= !here.unroutable && (here.adaptive & ~router_link) == '0;
+      escape_ok = forwards(here, at_dest, port_present_i, ejection, router_link);
 
       // An escape or express head leaves by the escape port, an adaptive one by a permitted port
-      permitted = cld_port_t'(o) == here.escape;
-      if (adaptive && !at_dest) begin
-        permitted = o < NumDirs && here.adaptive[o%NumDirs];
-      end
+      permitted = port_permitted(here, o, adaptive, at_dest);
       wrong_port[o] = out_flit_o[o].valid && out_flit_o[o].head && (!escape_ok || !permitted);
 
       // A head to a router carries the next router's entry, one to a sink no route

@@ -2,6 +2,7 @@
 
 module cld_router_formal
   import cld_pkg::*;
+  import cld_router_check_pkg::*;
 #(
     parameter cld_cfg_t CFG = CldDefaultCfg,
     parameter int unsigned NODE = 25,
@@ -36,10 +37,6 @@ module cld_router_formal
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
   localparam int unsigned LevelWidth = CreditWidth + 1;
   localparam int unsigned SeqWidth = 3;
-  localparam int unsigned WaitWidth = 4;
-  // Allow an express head eight cycles to reach the top lateness level
-  localparam int unsigned ExpressBound = NumPorts + 8;
-  localparam int unsigned EscapeBound = 2 * NumPorts;
 
   // Narrow payload with the destination at the low bits, where the router reads it
   typedef struct packed {
@@ -73,12 +70,12 @@ module cld_router_formal
   cld_table_entry_t [ NumDirs-1:0][MaxNodes-1:0]                copy_view;
 
   // Upstream state per input VC
-  logic             [NumPorts-1:0][  NumVcs-1:0][CreditWidth-1:0] up_credit_q;
-  logic             [NumPorts-1:0][  NumVcs-1:0]                  up_open_q;
+  logic             [NumPorts-1:0][  NumVcs-1:0][ LevelWidth-1:0] up_level;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  up_open;
 
   // Downstream state per output VC
-  logic             [NumPorts-1:0][  NumVcs-1:0][ LevelWidth-1:0] down_level_q;
-  logic             [NumPorts-1:0][  NumVcs-1:0]                  down_open_q;
+  logic             [NumPorts-1:0][  NumVcs-1:0][ LevelWidth-1:0] down_level;
+  logic             [NumPorts-1:0][  NumVcs-1:0]                  down_open;
 
   // Tracked packet
   logic                                                         track_on_q;
@@ -98,10 +95,6 @@ module cld_router_formal
   logic             [NumPorts-1:0]                              in_routable;
   cld_route_t       [NumPorts-1:0]                              in_route;
 
-  // Progress of escape and express heads
-  logic             [NumPorts-1:0][  NumVcs-1:0][  WaitWidth-1:0] wait_q;
-  logic             [NumPorts-1:0][  NumVcs-1:0]                  denied;
-
   // Checks, one bit per port or VC
   logic             [NumPorts-1:0][  NumVcs-1:0]                  credit_spare;
   logic             [NumPorts-1:0][  NumVcs-1:0]                  credit_high;
@@ -115,41 +108,83 @@ module cld_router_formal
   logic             [NumPorts-1:0]                              track_bad;
   logic                                                         track_twice;
 
+  // Router state read by the checks
+  // Every reference into the router is made in this block, so a renamed or moved signal is
+  // changed here only.
+  localparam int unsigned InputLevelWidth = $clog2(VcDepth + 1);
+
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_active;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_sink;
+  cld_port_t     [NumPorts-1:0][ NumVcs-1:0]                 view_out_port;
+  cld_vc_t       [NumPorts-1:0][ NumVcs-1:0]                 view_out_vc;
+  cld_route_t    [NumPorts-1:0]                              view_next_route;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_head_routable;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_vc_req;
+  cld_port_t     [NumPorts-1:0][ NumVcs-1:0]                 view_vc_req_port;
+  cld_vc_t       [NumPorts-1:0][ NumVcs-1:0]                 view_vc_req_vc;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_out_ready;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_vc_gnt;
+  logic          [NumPorts-1:0][ NumVcs-1:0][CreditWidth-1:0] view_credit;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_allocated;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_busy;
+  logic          [  NumVcs-1:0][NumPorts-1:0][NumPorts-1:0]  view_sel_beats;
+  logic          [NumPorts-1:0][NumPorts-1:0]                view_select;
+  logic          [NumPorts-1:0]                              view_out_valid;
+  cld_vc_t       [NumPorts-1:0]                              view_out_vc_q;
+  logic          [NumPorts-1:0]                              view_out_head;
+  logic          [NumPorts-1:0]                              view_out_tail;
+  narrow_flit_t  [NumPorts-1:0]                              view_switch;
+  logic          [NumPorts-1:0]                              view_in_valid;
+  cld_vc_t       [NumPorts-1:0]                              view_in_vc;
+  logic          [NumPorts-1:0]                              view_in_head;
+  logic          [NumPorts-1:0]                              view_in_tail;
+  narrow_flit_t  [NumPorts-1:0]                              view_in_data;
+  cld_credit_t   [NumPorts-1:0]                              view_return;
+  logic          [NumPorts-1:0][ NumVcs-1:0][           1:0] view_state;
+  logic          [NumPorts-1:0][ NumVcs-1:0][InputLevelWidth-1:0] view_level;
+  logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_read_slot;
+  logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_write_slot;
+  logic          [NumPorts-1:0][ NumVcs-1:0][      VcDepth:0] view_front_select;
+  narrow_flit_t  [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_storage;
+
   assign table_view = u_router.u_route.table_q;
-  assign copy_view  = u_router.u_route.copy_q;
+  assign copy_view = u_router.u_route.copy_q;
+  assign view_active = u_router.active;
+  assign view_sink = u_router.sink;
+  assign view_out_port = u_router.out_port;
+  assign view_out_vc = u_router.out_vc;
+  assign view_next_route = u_router.next_route;
+  assign view_head_routable = u_router.head_routable;
+  assign view_vc_req = u_router.vc_req;
+  assign view_vc_req_port = u_router.vc_req_port;
+  assign view_vc_req_vc = u_router.vc_req_vc;
+  assign view_out_ready = u_router.out_ready;
+  assign view_vc_gnt = u_router.vc_gnt;
+  assign view_credit = u_router.u_vc_alloc.credit_q;
+  assign view_allocated = u_router.u_vc_alloc.allocated;
+  assign view_busy = u_router.u_vc_alloc.busy_q;
+  assign view_sel_beats = u_router.u_route.sel_beats_q;
+  assign view_select = u_router.u_switch.select_q;
+  assign view_out_valid = u_router.u_switch.out_valid_q;
+  assign view_out_vc_q = u_router.u_switch.out_vc_q;
+  assign view_out_head = u_router.u_switch.out_head_q;
+  assign view_out_tail = u_router.u_switch.out_tail_q;
+  assign view_switch = u_router.u_switch.switch_q;
 
-  // Compare the routing fields of two routes
-  function automatic logic same_route(cld_route_t a, cld_route_t b);
-    return a.unroutable == b.unroutable && a.adaptive == b.adaptive && a.escape == b.escape;
-  endfunction
-
-  // Give the route a head has at a router, from that router's entry
-  function automatic cld_route_t route_at(cld_table_entry_t entry, cld_endpoint_t dst,
-                                          cld_node_t here, logic rsp);
-    cld_route_t route;
-    route = '0;
-    if (dst.node == here) begin
-      route.escape = dst.port;
-    end else begin
-      route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
-      route.adaptive   = entry.adaptive;
-      route.escape     = rsp ? entry.rsp_escape : entry.req_escape;
-    end
-    return route;
-  endfunction
-
-  // Tell whether this router forwards a head with this route
-  function automatic logic forwards(cld_route_t route, logic at_dest);
-    logic escape_ok;
-    if (route.escape >= cld_port_t'(NumPorts)) begin
-      escape_ok = 1'b0;
-    end else if (at_dest) begin
-      escape_ok = Present[route.escape] && Ejection[route.escape];
-    end else begin
-      escape_ok = Present[route.escape] && !Ejection[route.escape];
-    end
-    return !route.unroutable && escape_ok && (route.adaptive & ~RouterLinks) == '0;
-  endfunction
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_view
+    assign view_in_valid[p] = u_router.gen_input[p].u_input.in_valid_q;
+    assign view_in_vc[p] = u_router.gen_input[p].u_input.in_vc_q;
+    assign view_in_head[p] = u_router.gen_input[p].u_input.in_head_q;
+    assign view_in_tail[p] = u_router.gen_input[p].u_input.in_tail_q;
+    assign view_in_data[p] = u_router.gen_input[p].u_input.in_data_q;
+    assign view_return[p] = u_router.gen_input[p].u_input.credit_q;
+    assign view_state[p] = u_router.gen_input[p].u_input.state_q;
+    assign view_level[p] = u_router.gen_input[p].u_input.level_q;
+    assign view_read_slot[p] = u_router.gen_input[p].u_input.read_slot_q;
+    assign view_write_slot[p] = u_router.gen_input[p].u_input.write_slot_q;
+    assign view_front_select[p] = u_router.gen_input[p].u_input.front_select_q;
+    assign view_storage[p] = u_router.gen_input[p].u_input.storage_q;
+  end
 
   // Shape legal flits from the free choices
   always_comb begin
@@ -162,7 +197,7 @@ module cld_router_formal
       cld_vc_t vc;
 
       vc = send_vc_i[p];
-      head = !up_open_q[p][vc];
+      head = !up_open[p][vc];
       rsp = vc >= VcRspEscape;
 
       // Tag one packet at a time, on the lowest port that asks
@@ -170,14 +205,15 @@ module cld_router_formal
           (track_on_q && !track_in_done_q && track_port_q == cld_port_t'(p) && track_vc_q == vc);
       claimed |= send_track_i[p];
       in_route[p] = route_at(table_view[send_dst_i[p].node], send_dst_i[p], cld_node_t'(NODE), rsp);
-      in_routable[p] = forwards(in_route[p], send_dst_i[p].node == cld_node_t'(NODE));
+      in_routable[p] = forwards(in_route[p], send_dst_i[p].node == cld_node_t'(NODE), Present,
+                                Ejection, RouterLinks);
 
       tag.tracked = in_tracked[p];
       tag.seq = (in_tracked[p] && !head) ? track_in_q : '0;
       tag.dst = send_dst_i[p];
 
       in_flit[p].valid = send_i[p] && Present[p] && vc < cld_vc_t'(NumVcs) &&
-          up_credit_q[p][vc] != '0;
+          up_level[p][vc] < LevelWidth'(VcDepth);
       in_flit[p].vc = vc;
       in_flit[p].head = head;
       in_flit[p].tail = send_tail_i[p] ||
@@ -191,7 +227,7 @@ module cld_router_formal
   always_comb begin
     for (int o = 0; o < NumPorts; o++) begin
       out_credit[o].valid = return_i[o] && return_vc_i[o] < cld_vc_t'(NumVcs) &&
-          down_level_q[o][return_vc_i[o]] != '0;
+          down_level[o][return_vc_i[o]] != '0;
       out_credit[o].vc = return_vc_i[o];
     end
   end
@@ -217,55 +253,32 @@ module cld_router_formal
       .route_err_o(route_err)
   );
 
-  // Track upstream credits and packets
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      up_credit_q <= {(NumPorts * NumVcs) {FullCredit}};
-      up_open_q   <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          logic sent;
-          logic back;
-          sent = in_flit[p].valid && in_flit[p].vc == cld_vc_t'(v);
-          back = in_credit[p].valid && in_credit[p].vc == cld_vc_t'(v);
-          if (sent && !back) begin
-            up_credit_q[p][v] <= up_credit_q[p][v] - 1'b1;
-          end else if (back && !sent) begin
-            up_credit_q[p][v] <= up_credit_q[p][v] + 1'b1;
-          end
-          if (sent) begin
-            up_open_q[p][v] <= !in_flit[p].tail;
-          end
-        end
-      end
-    end
-  end
+  // Track upstream credits and packets, and downstream buffers and packets
+  cld_vc_level #(
+      .flit_t  (narrow_flit_t),
+      .credit_t(cld_credit_t)
+  ) u_up_level (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .present_i(Present),
+      .flit_i   (in_flit),
+      .credit_i (in_credit),
+      .level_o  (up_level),
+      .open_o   (up_open)
+  );
 
-  // Track downstream buffers and packets
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      down_level_q <= '0;
-      down_open_q  <= '0;
-    end else begin
-      for (int o = 0; o < NumPorts; o++) begin
-        for (int w = 0; w < NumVcs; w++) begin
-          logic arrive;
-          logic leave;
-          arrive = out_flit[o].valid && out_flit[o].vc == cld_vc_t'(w);
-          leave  = out_credit[o].valid && out_credit[o].vc == cld_vc_t'(w);
-          if (arrive && !leave) begin
-            down_level_q[o][w] <= down_level_q[o][w] + 1'b1;
-          end else if (leave && !arrive) begin
-            down_level_q[o][w] <= down_level_q[o][w] - 1'b1;
-          end
-          if (arrive) begin
-            down_open_q[o][w] <= !out_flit[o].tail;
-          end
-        end
-      end
-    end
-  end
+  cld_vc_level #(
+      .flit_t  (narrow_flit_t),
+      .credit_t(cld_credit_t)
+  ) u_down_level (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .present_i(Present),
+      .flit_i   (out_flit),
+      .credit_i (out_credit),
+      .level_o  (down_level),
+      .open_o   (down_open)
+  );
 
   // Follow the tracked packet in and out
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,37 +335,17 @@ module cld_router_formal
   end
 
   // Count the cycles an escape or express head is refused a ready output VC
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        logic      fixed;
-        cld_port_t port;
-        cld_vc_t   vc;
-        fixed = (v != int'(VcReqAdaptive) && v != int'(VcRspAdaptive));
-        port = u_router.vc_req_port[p][v];
-        vc = u_router.vc_req_vc[p][v];
-        denied[p][v] = fixed && u_router.head_routable[p][v] && u_router.vc_req[p][v] &&
-            port < cld_port_t'(NumPorts) && vc < cld_vc_t'(NumVcs) &&
-            u_router.out_ready[port][vc] && !u_router.vc_gnt[p][v];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (!u_router.head_routable[p][v] || u_router.vc_gnt[p][v]) begin
-            wait_q[p][v] <= '0;
-          end else if (denied[p][v] && wait_q[p][v] != '1) begin
-            wait_q[p][v] <= wait_q[p][v] + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  cld_grant_wait u_grant_wait (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_routable_i(view_head_routable),
+      .vc_req_i       (view_vc_req),
+      .vc_req_port_i  (view_vc_req_port),
+      .vc_req_vc_i    (view_vc_req_vc),
+      .out_ready_i    (view_out_ready),
+      .vc_gnt_i       (view_vc_gnt),
+      .slow_grant_o   (slow_grant)
+  );
 
   // Evaluate the credit, grant and progress checks
   always_comb begin
@@ -361,21 +354,16 @@ module cld_router_formal
           (out_flit[p].valid && out_flit[p].vc >= cld_vc_t'(NumVcs));
       for (int v = 0; v < NumVcs; v++) begin
         logic arrive;
-        logic express;
         arrive = out_flit[p].valid && out_flit[p].vc == cld_vc_t'(v);
-        express = (v == int'(VcReqExpress) || v == int'(VcRspExpress));
 
-        credit_spare[p][v] = up_credit_q[p][v] > FullCredit ||
-            (in_credit[p].valid && in_credit[p].vc == cld_vc_t'(v) &&
-             up_credit_q[p][v] == FullCredit && !(in_flit[p].valid && in_flit[p].vc == cld_vc_t'(v)));
-        credit_high[p][v] = u_router.u_vc_alloc.credit_q[p][v] > FullCredit ||
-            down_level_q[p][v] > LevelWidth'(VcDepth);
-        overflow[p][v] = arrive && down_level_q[p][v] >= LevelWidth'(VcDepth);
-        interleave[p][v] = arrive && (out_flit[p].head == down_open_q[p][v]);
-        grant_held[p][v] = u_router.u_vc_alloc.allocated[p][v] &&
-            u_router.u_vc_alloc.busy_q[p][v];
-        slow_grant[p][v] = denied[p][v] &&
-            wait_q[p][v] >= WaitWidth'((express ? ExpressBound : EscapeBound) - 1);
+        credit_spare[p][v] = in_credit[p].valid && in_credit[p].vc == cld_vc_t'(v) &&
+            up_level[p][v] == '0 && !(in_flit[p].valid && in_flit[p].vc == cld_vc_t'(v));
+        credit_high[p][v] = view_credit[p][v] > FullCredit ||
+            down_level[p][v] > LevelWidth'(VcDepth);
+        overflow[p][v] = arrive && down_level[p][v] >= LevelWidth'(VcDepth);
+        interleave[p][v] = arrive && (out_flit[p].head == down_open[p][v]);
+        grant_held[p][v] = view_allocated[p][v] &&
+            view_busy[p][v];
       end
     end
   end
@@ -401,12 +389,9 @@ module cld_router_formal
       here = route_at(table_view[tag.dst.node], tag.dst, cld_node_t'(NODE), rsp);
 
       // An escape or express head leaves by the escape port, an adaptive one by a permitted port
-      permitted = cld_port_t'(o) == here.escape;
-      if (adaptive && !at_dest) begin
-        permitted = o < NumDirs && here.adaptive[o%NumDirs];
-      end
+      permitted = port_permitted(here, o, adaptive, at_dest);
       wrong_port[o] = out_flit[o].valid && out_flit[o].head &&
-          (!forwards(here, at_dest) || !permitted);
+          (!forwards(here, at_dest, Present, Ejection, RouterLinks) || !permitted);
 
       // A head to a router carries the next router's entry, one to a sink no route
       next_node = '0;
@@ -470,14 +455,14 @@ module cld_router_formal
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_input_view
     always_comb begin
-      input_register_bad[p] = (u_router.gen_input[p].u_input.in_valid_q &&
-                         u_router.gen_input[p].u_input.in_vc_q >= cld_vc_t'(NumVcs)) ||
-          (u_router.gen_input[p].u_input.credit_q.valid &&
-           u_router.gen_input[p].u_input.credit_q.vc >= cld_vc_t'(NumVcs));
+      input_register_bad[p] = (view_in_valid[p] &&
+                         view_in_vc[p] >= cld_vc_t'(NumVcs)) ||
+          (view_return[p].valid &&
+           view_return[p].vc >= cld_vc_t'(NumVcs));
       for (int v = 0; v < NumVcs; v++) begin
-        input_register_bad[p] |= u_router.gen_input[p].u_input.state_q[v] == 2'd3;
-        input_register_bad[p] |= u_router.active[p][v] &&
-            (u_router.out_vc[p][v] >= cld_vc_t'(NumVcs) || u_router.out_port[p][v] >= cld_port_t'(NumPorts));
+        input_register_bad[p] |= view_state[p][v] == 2'd3;
+        input_register_bad[p] |= view_active[p][v] &&
+            (view_out_vc[p][v] >= cld_vc_t'(NumVcs) || view_out_port[p][v] >= cld_port_t'(NumPorts));
       end
       for (int v = 0; v < NumVcs; v++) begin
         logic [LevelWidth-1:0] held;
@@ -487,23 +472,21 @@ module cld_router_formal
         logic [     VcDepth:0] front_select;
         logic                  empty;
 
-        held = LevelWidth'(up_credit_q[p][v]) +
-            LevelWidth'(u_router.gen_input[p].u_input.level_q[v]) +
-            LevelWidth'(u_router.gen_input[p].u_input.in_valid_q &&
-                        u_router.gen_input[p].u_input.in_vc_q == cld_vc_t'(v)) +
-            LevelWidth'(u_router.gen_input[p].u_input.credit_q.valid &&
-                        u_router.gen_input[p].u_input.credit_q.vc == cld_vc_t'(v));
-        input_count_bad[p][v] = held != LevelWidth'(VcDepth);
+        // Flits sent and not yet credited are in the router or owed by it
+        held = LevelWidth'(view_level[p][v]) +
+            LevelWidth'(view_in_valid[p] && view_in_vc[p] == cld_vc_t'(v)) +
+            LevelWidth'(view_return[p].valid && view_return[p].vc == cld_vc_t'(v));
+        input_count_bad[p][v] = held != up_level[p][v] || up_level[p][v] > LevelWidth'(VcDepth);
 
-        read_slot = u_router.gen_input[p].u_input.read_slot_q[v];
-        write_slot = u_router.gen_input[p].u_input.write_slot_q[v];
-        front_select = u_router.gen_input[p].u_input.front_select_q[v];
-        empty = u_router.gen_input[p].u_input.level_q[v] == '0;
+        read_slot = view_read_slot[p][v];
+        write_slot = view_write_slot[p][v];
+        front_select = view_front_select[p][v];
+        empty = view_level[p][v] == '0;
 
         // The write slot leads the read slot by the level
         expected_write = read_slot;
         for (int k = 0; k < VcDepth; k++) begin
-          if (u_router.gen_input[p].u_input.level_q[v] > k) begin
+          if (view_level[p][v] > k) begin
             expected_write = {expected_write[VcDepth-2:0], expected_write[VcDepth-1]};
           end
         end
@@ -532,14 +515,14 @@ module cld_router_formal
     for (int w = 0; w < NumVcs; w++) begin
       for (int o = 0; o < NumPorts; o++) begin
         for (int other = o + 1; other < NumPorts; other++) begin
-          rank_bad |= ranked_q && u_router.u_route.sel_beats_q[w][o][other] ==
-              u_router.u_route.sel_beats_q[w][other][o];
+          rank_bad |= ranked_q && view_sel_beats[w][o][other] ==
+              view_sel_beats[w][other][o];
         end
       end
     end
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        rank_bad |= !ranked_q && up_credit_q[p][v] != FullCredit;
+        rank_bad |= !ranked_q && up_level[p][v] != '0;
       end
     end
   end
@@ -547,20 +530,20 @@ module cld_router_formal
   always_comb begin
     for (int o = 0; o < NumPorts; o++) begin
       logic [NumPorts-1:0] select;
-      select = u_router.u_switch.select_q[o];
+      select = view_select[o];
       output_register_bad[o] = (select & (select - 1'b1)) != '0 ||
-          (u_router.u_switch.out_valid_q[o] && u_router.u_switch.out_vc_q[o] >= cld_vc_t'(NumVcs));
+          (view_out_valid[o] && view_out_vc_q[o] >= cld_vc_t'(NumVcs));
       for (int p = 0; p < NumPorts; p++) begin
-        output_register_bad[o] |= select[p] && (!u_router.u_switch.switch_q[p].valid ||
-                                         u_router.u_switch.switch_q[p].vc >= cld_vc_t'(NumVcs));
+        output_register_bad[o] |= select[p] && (!view_switch[p].valid ||
+                                         view_switch[p].vc >= cld_vc_t'(NumVcs));
       end
       for (int w = 0; w < NumVcs; w++) begin
         logic [LevelWidth-1:0] held;
-        held = LevelWidth'(u_router.u_vc_alloc.credit_q[o][w]) + down_level_q[o][w] +
-            LevelWidth'(u_router.u_switch.out_valid_q[o] &&
-                        u_router.u_switch.out_vc_q[o] == cld_vc_t'(w));
+        held = LevelWidth'(view_credit[o][w]) + down_level[o][w] +
+            LevelWidth'(view_out_valid[o] &&
+                        view_out_vc_q[o] == cld_vc_t'(w));
         for (int p = 0; p < NumPorts; p++) begin
-          held += LevelWidth'(select[p] && u_router.u_switch.switch_q[p].vc == cld_vc_t'(w));
+          held += LevelWidth'(select[p] && view_switch[p].vc == cld_vc_t'(w));
         end
         output_count_bad[o][w] = held != LevelWidth'(VcDepth);
       end
@@ -592,14 +575,11 @@ module cld_router_formal
                                    cld_vc_t w);
     cld_route_t here;
     logic       at_dest;
-    logic       permitted;
     at_dest = dst.node == cld_node_t'(NODE);
     here = route_at(entry, dst, cld_node_t'(NODE), w >= VcRspEscape);
-    permitted = cld_port_t'(o) == here.escape;
-    if ((w == VcReqAdaptive || w == VcRspAdaptive) && !at_dest) begin
-      permitted = o < NumDirs && here.adaptive[o%NumDirs];
-    end
-    return forwards(here, at_dest) && permitted && w < cld_vc_t'(NumVcs);
+    return forwards(here, at_dest, Present, Ejection, RouterLinks) &&
+        port_permitted(here, o, w == VcReqAdaptive || w == VcRspAdaptive, at_dest) &&
+        w < cld_vc_t'(NumVcs);
   endfunction
 
   // Tell whether output VC w is of a kind input VC v may take
@@ -614,7 +594,7 @@ module cld_router_formal
   function automatic cld_route_t stored_route(cld_endpoint_t dst, logic rsp);
     cld_route_t route;
     route = route_at(table_view[dst.node], dst, cld_node_t'(NODE), rsp);
-    route.unroutable = !forwards(route, dst.node == cld_node_t'(NODE));
+    route.unroutable = !forwards(route, dst.node == cld_node_t'(NODE), Present, Ejection, RouterLinks);
     return route;
   endfunction
 
@@ -634,20 +614,20 @@ module cld_router_formal
       for (int v = 0; v < NumVcs; v++) begin
         read_index = '0;
         for (int slot = 0; slot < VcDepth; slot++) begin
-          if (u_router.gen_input[p].u_input.read_slot_q[v][slot]) read_index = 2'(slot);
+          if (view_read_slot[p][v][slot]) read_index = 2'(slot);
         end
         for (int k = 0; k < Entries; k++) begin
           narrow_flit_t flit;
           logic [1:0]   slot;
           slot = read_index + 2'(k);
-          flit = u_router.gen_input[p].u_input.storage_q[v][slot];
-          stream[p][v][k].valid = k < u_router.gen_input[p].u_input.level_q[v];
-          if (k == u_router.gen_input[p].u_input.level_q[v]) begin
-            flit = u_router.gen_input[p].u_input.in_data_q;
-            flit.head = u_router.gen_input[p].u_input.in_head_q;
-            flit.tail = u_router.gen_input[p].u_input.in_tail_q;
-            stream[p][v][k].valid = u_router.gen_input[p].u_input.in_valid_q &&
-                u_router.gen_input[p].u_input.in_vc_q == cld_vc_t'(v);
+          flit = view_storage[p][v][slot];
+          stream[p][v][k].valid = k < view_level[p][v];
+          if (k == view_level[p][v]) begin
+            flit = view_in_data[p];
+            flit.head = view_in_head[p];
+            flit.tail = view_in_tail[p];
+            stream[p][v][k].valid = view_in_valid[p] &&
+                view_in_vc[p] == cld_vc_t'(v);
           end
           stream[p][v][k].head  = flit.head;
           stream[p][v][k].tail  = flit.tail;
@@ -666,9 +646,9 @@ module cld_router_formal
         logic   open;
         logic   idle_vc;
         front = stream[p][v][0];
-        idle_vc = !u_router.active[p][v] && !u_router.sink[p][v];
+        idle_vc = !view_active[p][v] && !view_sink[p][v];
         head_unsent[p][v] = front.valid && front.head;
-        frame_bad[p][v] = front.valid && (idle_vc ? !front.head : u_router.sink[p][v] && front.head);
+        frame_bad[p][v] = front.valid && (idle_vc ? !front.head : view_sink[p][v] && front.head);
         open = !idle_vc;
         for (int k = 0; k < Entries; k++) begin
           if (stream[p][v][k].valid) begin
@@ -683,14 +663,14 @@ module cld_router_formal
             open = !stream[p][v][k].tail;
           end
         end
-        frame_bad[p][v] |= open != up_open_q[p][v];
+        frame_bad[p][v] |= open != up_open[p][v];
 
         // An active VC holds a permitted output VC of its kind
-        holder_bad[p][v] = u_router.active[p][v] &&
-            (!u_router.u_vc_alloc.busy_q[u_router.out_port[p][v]][u_router.out_vc[p][v]] ||
-             !kind_fits(v, u_router.out_vc[p][v]) ||
+        holder_bad[p][v] = view_active[p][v] &&
+            (!view_busy[view_out_port[p][v]][view_out_vc[p][v]] ||
+             !kind_fits(v, view_out_vc[p][v]) ||
              (head_unsent[p][v] && !permits(table_view[front.tag.dst.node], front.tag.dst,
-                                            int'(u_router.out_port[p][v]), u_router.out_vc[p][v])));
+                                            int'(view_out_port[p][v]), view_out_vc[p][v])));
       end
     end
   end
@@ -707,35 +687,35 @@ module cld_router_formal
         unsent = 1'b0;
         for (int p = 0; p < NumPorts; p++) begin
           for (int v = 0; v < NumVcs; v++) begin
-            if (u_router.active[p][v] && u_router.out_port[p][v] == cld_port_t'(o) &&
-                u_router.out_vc[p][v] == cld_vc_t'(w)) begin
+            if (view_active[p][v] && view_out_port[p][v] == cld_port_t'(o) &&
+                view_out_vc[p][v] == cld_vc_t'(w)) begin
               holders++;
               unsent |= head_unsent[p][v];
             end
           end
         end
-        chain_bad[o][w] = holders != int'(u_router.u_vc_alloc.busy_q[o][w]);
+        chain_bad[o][w] = holders != int'(view_busy[o][w]);
 
-        open = down_open_q[o][w];
-        if (u_router.u_switch.out_valid_q[o] && u_router.u_switch.out_vc_q[o] == cld_vc_t'(w)) begin
-          chain_bad[o][w] |= u_router.u_switch.out_head_q[o] == open;
-          open = !u_router.u_switch.out_tail_q[o];
+        open = down_open[o][w];
+        if (view_out_valid[o] && view_out_vc_q[o] == cld_vc_t'(w)) begin
+          chain_bad[o][w] |= view_out_head[o] == open;
+          open = !view_out_tail[o];
         end
         for (int p = 0; p < NumPorts; p++) begin
           narrow_flit_t flit;
           tag_t         tag;
-          flit = u_router.u_switch.switch_q[p];
+          flit = view_switch[p];
           tag  = tag_t'(flit.payload);
-          if (u_router.u_switch.select_q[o][p] && flit.vc == cld_vc_t'(w)) begin
+          if (view_select[o][p] && flit.vc == cld_vc_t'(w)) begin
             chain_bad[o][w] |= flit.head == open;
             open = !flit.tail;
             if (flit.head) begin
               switch_bad[p] |= !permits(table_view[tag.dst.node], tag.dst, o, flit.vc) ||
-                  !same_route(u_router.next_route[p], next_route(tag.dst, o, flit.vc >= VcRspEscape));
+                  !same_route(view_next_route[p], next_route(tag.dst, o, flit.vc >= VcRspEscape));
             end
           end
         end
-        chain_bad[o][w] |= open != (u_router.u_vc_alloc.busy_q[o][w] && !unsent);
+        chain_bad[o][w] |= open != (view_busy[o][w] && !unsent);
       end
     end
   end

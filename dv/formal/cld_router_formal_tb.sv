@@ -98,7 +98,7 @@ module cld_router_formal_tb;
       for (int p = 0; p < NumPorts; p++) begin
         send[p] = 1'b0;
         for (int v = NumVcs - 1; v >= 0; v--) begin
-          if (u_harness.up_open_q[p][v]) begin
+          if (u_harness.up_open[p][v]) begin
             send[p] = 1'b1;
             send_vc[p] = cld_vc_t'(v);
             send_tail[p] = 1'b1;
@@ -119,7 +119,7 @@ module cld_router_formal_tb;
       end
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          if (u_harness.denied[p][v]) heads_refused++;
+          if (u_harness.u_grant_wait.denied[p][v]) heads_refused++;
         end
       end
     end

@@ -6,6 +6,9 @@ rtl/router/cld_route.sv
 rtl/router/cld_vc_alloc.sv
 rtl/router/cld_sw_alloc_xbar.sv
 rtl/router/cld_router.sv
+dv/formal/cld_router_check_pkg.sv
+dv/formal/cld_vc_level.sv
+dv/formal/cld_grant_wait.sv
 dv/formal/cld_router_formal.sv
 dv/formal/cld_router_formal_tb.sv
 dv/formal/cld_router_checker.sv

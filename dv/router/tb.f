@@ -14,5 +14,8 @@ rtl/router/cld_vc_alloc.sv
 rtl/router/cld_sw_alloc_xbar.sv
 rtl/router/cld_router.sv
 dv/router/cld_router_tb.sv
+dv/formal/cld_router_check_pkg.sv
+dv/formal/cld_vc_level.sv
+dv/formal/cld_grant_wait.sv
 dv/formal/cld_router_checker.sv
 dv/router/cld_router_bind.sv
