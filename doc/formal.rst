@@ -2,20 +2,78 @@ Formal verification
 ===================
 
 SymbiYosys proves the correctness properties of the network on small
-harnesses with a narrow flit. Each harness defines its own flit type with the
-fields of ``cld_flit_t`` and a payload of a few bits, and passes it to the
-design as ``flit_t``. The destination endpoint stays at the low bits of the
-payload, where the router reads it, so a narrow flit routes like a full one.
+harnesses with a narrow flit. Each router harness defines its own flit type
+with the fields of ``cld_flit_t`` and a payload of a few bits, and passes it
+to the design as ``flit_t``. The destination endpoint stays at the low bits
+of the payload, where the router reads it, so a narrow flit routes like a
+full one. The stream receiver writes whole 256-bit words, so its harness
+keeps ``cld_flit_t`` and narrows the RAM instead.
+
+Properties by harness
+---------------------
+
+Every proved property is also checked by a concurrent assertion in the
+harness simulation that ``make formal`` runs. The table gives the task
+that proves each property and how far.
+
+.. list-table:: Correctness properties and their proofs
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Property
+     - Harness and task
+     - Mode
+   * - No credit count exceeds the buffer depth, no credit is returned
+       twice, no output VC is granted while held
+     - ``cld_router/credit``
+     - Full proof, k-induction
+   * - No credit count exceeds the buffer depth and no credit is returned
+       for an empty VC, across the mesh
+     - ``cld_mesh``
+     - Bounded, depth 6
+   * - Every packet leaves once, in order, not interleaved on a VC
+     - ``cld_router/packet``, ``cld_mesh``
+     - Bounded, depth 6
+   * - Escape and express heads follow the loaded tables, adaptive heads
+       the adaptive mask
+     - ``cld_router/packet``, ``cld_mesh``
+     - Bounded, depth 6
+   * - A head refused a free output VC is granted within the stated bound
+     - ``cld_router/packet``
+     - Asserted to depth 6, which no head can wait long enough to reach, so
+       only the simulation tests the bound
+   * - Every packet injected into the mesh leaves within 26 cycles of the
+       end of injection
+     - ``cld_mesh``
+     - Asserted to depth 6, which does not reach the check, so only the
+       simulation tests it
+   * - Read data and write responses keep per-ID order, and each leaves once
+     - ``cld_rob/order``
+     - Bounded, depth 9
+   * - No read or write is issued without reserved response space
+     - ``cld_rob/order``
+     - Bounded, depth 9
+   * - Receive words keep per-flow order, each leaves once, and no packet
+       of a flow is refused
+     - ``cld_stream_rx/order``
+     - Bounded, depth 12
+   * - No stream packet is sent without a reserved slot, and no link or
+       window credit is returned twice
+     - ``cld_stream_rx/order``
+     - Bounded, depth 12
 
 Running the proofs
 ------------------
 
 You run every proof with ``make formal``, which calls ``dv/formal/run.sh``.
 The script runs, from the repository root, every task of every ``.sby`` file
-in ``dv/formal`` and in each ``dv/formal_*`` folder, at most one task per core
-at a time. It then builds and runs the Verilator simulations that each folder
-lists in its ``sim.txt``, one per line as the top module, a file list named
-from the folder and any plusargs. A simulation passes when it exits with
+in ``dv/formal`` and in each ``dv/formal_*`` folder. It also builds and runs
+the Verilator simulations that each folder lists in its ``sim.txt``, one per
+line as the top module, a file list named from the folder and any plusargs.
+Proof tasks and simulations share one pool of ``FORMAL_JOBS`` jobs, each on
+one core, and the simulations are started after every proof task has been
+started. They are compiled at ``-O1``, which builds the mesh harness much
+faster than the default ``-Os``. A simulation passes when it exits with
 status 0, prints ``PASS`` near its end and logs no ``%Error``.
 
 Each task and simulation is reported on one line with its wall time, and the
@@ -24,45 +82,75 @@ fails, errors, times out (``TASK_TIMEOUT``, 1200 s by default) or ends
 undecided counts as failed, and so does a missing tool, an empty proof folder
 or a simulation without ``PASS`` at its end.
 
-.. list-table:: Wall times in one ``.ci/run`` on two cores (``taskset -c 0,1``)
+.. list-table:: Times in one ``make formal`` on two cores (``taskset -c 0,1``)
    :header-rows: 1
 
    * - Task or simulation
      - Engine and mode
      - Result
+     - Solver time
      - Wall time
    * - ``formal/cld_router/credit``
      - ``smtbmc yices``, k-induction
      - full proof
-     - 51 s
+     - 68 s
+     - 137 s
    * - ``formal/cld_router/packet``
      - ``abc bmc3``, depth 6
      - bounded proof
-     - 199 s
+     - 300 s
+     - 650 s
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
      - bounded proof
-     - 266 s
+     - 470 s
+     - 799 s
    * - ``formal_iface/cld_rob/order``
      - ``abc bmc3``, depth 9
      - bounded proof
-     - 23 s
+     - 31 s
+     - 88 s
+   * - ``formal_iface/cld_stream_rx/order``
+     - ``abc bmc3``, depth 12
+     - bounded proof
+     - 52 s
+     - 94 s
+   * - ``formal_iface/cld_stream_rx/reach``
+     - ``smtbmc yices``, cover, depth 12
+     - every cover reached
+     - 14 s
+     - 30 s
    * - ``cld_router_formal_tb``
      - Verilator
      - pass
-     - 29 s
-   * - ``cld_mesh_formal_tb``
-     - Verilator
-     - pass
-     - 259 s
+     -
+     - 198 s
    * - ``cld_rob_formal_tb``
      - Verilator
      - pass
-     - 13 s
+     -
+     - 105 s
+   * - ``cld_stream_rx_formal_tb``
+     - Verilator
+     - pass
+     -
+     - 66 s
+   * - ``cld_mesh_formal_tb``
+     - Verilator
+     - pass
+     -
+     - 1,187 s
 
-The whole of ``make formal`` took 641 s in that run, with two tasks at a
-time. The times given with each harness below were taken earlier, on a
-loaded machine.
+The whole of ``make formal BUILD=build FORMAL_JOBS=2`` took 2,207 s in that
+run. The machine carried a load of about 26 on its 8 cores at the time, so
+the two cores were shared and every wall time above is two to four times
+what the same job takes on idle cores. The solver time is the processor
+time that SymbiYosys reports. In an earlier ``.ci/run`` on two cores, with
+the simulations run one after another behind the proofs and before the
+stream receiver proof existed, the formal stage took 641 s, of which the
+router ``credit`` task took 51 s, ``packet`` 199 s, the mesh proof 266 s, the
+reorder buffer proof 23 s and the mesh simulation 259 s. The formal stage
+of the present set has not been timed in ``.ci/run`` on idle cores.
 
 One router
 ----------
@@ -197,25 +285,30 @@ Proof tasks
    * - Task
      - Engine
      - Mode
-     - Result and wall time in ``make formal``
+     - Result
    * - ``credit``
      - ``smtbmc yices``
      - ``prove``, k-induction with k = 2
-     - Full proof, 106 s
+     - Full proof
    * - ``packet``
      - ``abc bmc3``
      - ``bmc``, depth 6
-     - Bounded proof, six steps from reset, 218 s
+     - Bounded proof, six steps from reset
 
-The times were measured by ``make formal`` on two cores (``taskset -c 0,1``),
-with both tasks running side by side, and the whole of ``make formal``, the
-harness simulation included, took 294 s.
+Their times in ``make formal`` are in the table at the top of this
+document. That run was made before the checks moved into the shared
+package and modules described below. Both tasks were then run again with
+``sby`` on their own, on the same loaded machine, and passed, ``credit`` in
+69 s of solver time (119 s of wall time) and ``packet`` in 330 s (580 s).
+The harness simulation was built and run again after the change, and
+passed.
 
 The credit proof is inductive with these invariants. Both tasks assert them
 beside the properties, so the bounded task also checks them from reset:
 
-- The credits of an input VC held upstream, the flits in its input register
-  and buffer, and a credit in its return register add up to four.
+- The flits sent on an input VC and not yet credited, at most four, equal
+  the flits in its input register and buffer plus a credit in its return
+  register.
 - The credit count of an output VC, the flits for it in the switch and output
   registers, and the downstream level add up to four.
 - The buffer slots of every VC are one-hot, the write slot leads the read
@@ -271,6 +364,15 @@ concurrent assertions over any flit type. It is bound into every
 router testbench, exactly-once delivery and flit order are checked by the
 testbench's own scoreboard, which compares every payload.
 
+The harness and the checker state these properties with the same code. The
+package ``cld_router_check_pkg`` holds the route rules (``route_at``,
+``same_route``, ``forwards`` and ``port_permitted``) and the arbitration
+bounds, ``cld_vc_level`` counts the flits and open packets per VC on each
+side of the router, and ``cld_grant_wait`` counts the refused cycles of
+escape and express heads. The route rules are written from the router
+specification and are not shared with ``cld_route``, so the checks stay an
+independent statement of the table rules.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
@@ -314,6 +416,11 @@ The missed ``lost_flit`` fault shows the limit of the bounded task, and it is
 listed as a known issue. The ``lost_flit`` and ``wrong_escape_port`` runs
 were made before the credit invariants were added to the ``packet`` task,
 and the ``credit_not_decremented`` run against ``packet`` after.
+After the checks moved into the shared package and modules,
+``credit_not_decremented`` was run again against ``credit`` and
+``wrong_escape_port`` against ``packet``. Both were caught as before, the
+first by the output credit invariant in the induction step and the second
+at step 4.
 
 Reading the design
 ~~~~~~~~~~~~~~~~~~
@@ -322,8 +429,11 @@ Yosys ``read_slang`` defines ``SYNTHESIS`` unless told otherwise, so the
 router's own concurrent assertions are left out of the proof. The harness
 reads router state through hierarchical references (the tables, credit and
 busy flags, buffers and pipeline registers), which ``read_slang`` and
-Verilator both accept. A renamed internal signal therefore stops the proof
-with an elaboration error rather than weakening it.
+Verilator both accept. Every such reference is made in one block near the
+top of ``cld_router_formal``, which copies each signal into a ``view_``
+signal of the harness, so a renamed or moved signal is changed there only.
+A renamed internal signal stops the proof with an elaboration error rather
+than weakening it.
 
 Not covered
 ~~~~~~~~~~~
@@ -592,17 +702,112 @@ assertions.
 Not covered
 ~~~~~~~~~~~
 
-- The stream receiver (``cld_ni_stream_rx``) has no proof. Its flow and slot
-  counts come from ``cld_pkg`` (8 flows, 64 slots with per-byte keep bits),
-  so it cannot be reduced without changing the package, and its state is
-  several times that of the reduced reorder buffer, which already stops at
-  depth 9. Per-flow order is covered by the stream testbenches only.
 - Two network-answered chunks of one ID returned in reverse order reach R
-  only after step 9, so that case is covered by the Verilator run and the
-  reorder buffer testbench, not by the proof.
+  in step 11, past the depth. A cover run of the same harness reaches that
+  case at step 11, and the bounded proof at depth 12 did not finish within
+  five minutes of a read-only variant, so the case is covered by the
+  Verilator run and the reorder buffer testbench, not by the proof.
 - Tile reset (flush and burst cut) is not covered.
 - There is no bounded liveness check, so a response held back forever is
   found only by the Verilator run.
+
+Stream receiver
+~~~~~~~~~~~~~~~
+
+The harness ``cld_stream_rx_formal`` places ``cld_ni_stream_rx`` with two
+receive contexts and four slots, set through its ``FLOWS`` and ``SLOTS``
+parameters. The shipped build keeps the eight flows and 64 slots of
+``cld_pkg``. The harness is the network on the ejection link and the
+register block, and it takes the receive words and credit packets. The RAM
+stand-in of the reorder buffer proof keeps the low byte of every bank word.
+Each body flit carries a tag naming its flow, the low three bits of its
+sequence number and its word, and the harness sets the keep field of every
+word from the same three values, so the word seen at the receive port tells
+the harness which packet and word it came from.
+
+.. list-table:: Assumptions of the stream receiver harness
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Subject
+     - Assumption
+   * - Contexts
+     - Enable, source, base, window size and the sender's window are free
+       constants chosen during reset. A window is 1, 2 or 4 slots and lies
+       inside the slots, the sender's window is no larger, and the windows
+       and sources of enabled flows differ. The register block writes the
+       window of flow 0 in the first cycle after reset and that of flow 1
+       in the second, and a flow is enabled from its write on. Sequence
+       numbers are not written.
+   * - Senders
+     - A flow's sender sends any sequence number for which it holds a window
+       credit and that it has not yet sent. It starts with its window and
+       gets credits back from the credit packets the receiver sends. A
+       sequence number four ahead of a packet whose last word has not yet
+       left the receive port waits for it.
+   * - Network
+     - Packets of a flow arrive in any order, on any of the three request
+       VCs. A packet has one to four data words, or is an abort packet of
+       one flit, with free frame-end and single marks. Packets of different
+       VCs interleave, one flit per cycle, and a flit is sent only with a
+       link credit, starting from four per VC. Stray data packets come from
+       a source that no context knows, and credit packets with free fields
+       arrive on the response VCs.
+   * - Endpoint and injector
+     - The receive port is ready and the credit packet is taken by free
+       choice. The endpoint side is never in reset.
+   * - Reset
+     - Reset is asserted in the first cycle only, and registers without a
+       reset start at zero.
+
+.. list-table:: Stream receiver properties
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Vector
+     - Property
+   * - ``word_unknown``, ``word_early``
+     - Every receive word belongs to a known flow and is the next word of
+       that flow in sequence order, and it leaves only after its whole
+       packet has arrived. No word leaves twice and none is invented.
+   * - ``word_wrong``
+     - The word carries its data and keep field, and its last, single and
+       error marks follow the packet header. An abort packet gives one word
+       with keep zero and error and last set.
+   * - ``word_interleave``
+     - Once a frame has started at the receive port, no word of another flow
+       leaves before its last word.
+   * - ``discard_wrong``
+     - A packet is refused exactly when it is a stray one, so no packet of a
+       flow is lost by refusal.
+   * - ``credit_wrong``, ``window_spare``
+     - A credit packet comes from this endpoint and goes to a flow's source
+       or, with one credit, to the source of a refused packet. A flow gets
+       back no more credits than its window and only for packets that have
+       arrived, so no packet is sent without a free slot reserved for it.
+   * - ``link_spare``
+     - No link credit is returned for a VC beyond the four it holds,
+       including the held credits of refused heads.
+   * - ``return_wrong``
+     - An arriving credit packet is passed to the transmit side in the next
+       cycle with its source and count.
+
+The task ``order`` checks every vector with ``abc bmc3`` to depth 12, and the
+task ``reach`` covers, with ``smtbmc yices`` to the same depth, a refused
+packet's credit packet, credits back to both flows, and two packets of one
+flow that arrive in reverse order and leave in order. The last of these is
+reached at step 11, with the later packet of two flits arriving in steps 2
+and 3 and the earlier one in step 4, so the depth just covers it.
+
+Each of the last three steps took about five times as long as the one
+before it, the last 35 seconds, so depth 12 is the least that covers the
+reverse-order case. A packet that reuses a slot after its window has
+wrapped lies beyond the depth.
+
+The Verilator run ``cld_stream_rx_formal_tb`` drives the harness for twenty
+episodes of 10,000 cycles, each with new contexts drawn during reset, and
+checks the vectors with the concurrent assertions of
+``cld_stream_rx_formal_sva``, together with the receiver's own assertions.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -647,3 +852,19 @@ caught. It names the assertion by its source line.
      - A reservation becomes the head of its ID's list even when the list is
        not empty, which swaps the order of responses.
      - Caught in step 5 by ``b_early``, through the write list
+   * - ``frame_lock_ignored.patch``
+     - The stream receiver's flow picker ignores the frame lock of the
+       receive port.
+     - Caught in step 10 by ``word_interleave``
+   * - ``refused_credit_returned.patch``
+     - The stream receiver returns the link credit of a refused head at
+       once, besides returning it when the refused entry leaves.
+     - Caught in step 6 by ``link_spare``
+   * - ``window_ignored.patch``
+     - The stream receiver places a packet at ``base + seq`` without the
+       window mask, so a packet past the first round of a window smaller
+       than the slots lands outside it.
+     - Not caught. The first such packet needs the credits of two earlier
+       packets back and then a reader of the slot it lands in, which takes
+       more than 12 steps. The packet is then lost or read by the wrong
+       flow, so a deeper bound or a bounded delivery check would find it.

@@ -142,7 +142,7 @@ for folder in "${folders[@]}"; do
       continue
     fi
     wait_slot
-    echo "[build] $group/$top ${plusargs:-}"
+    echo "[build] $group/$top${plusargs:+ $plusargs}"
     # shellcheck disable=SC2086
     run_sim "$build_root/$group/sim_$top" "$folder/$file_list" "$top" ${plusargs:-} &
     sim_names+=("$group/sim/$top")

@@ -16,9 +16,9 @@ every proof and every harness simulation of `dv/formal/` and of each
 - A task passes only when its `status` file reads `PASS`. FAIL, ERROR,
   UNKNOWN, a missing status and a time-out all fail it. Each task has
   `TASK_TIMEOUT` seconds (default 1200) of wall time.
-- Tasks run `FORMAL_JOBS` at a time (default: the cores the script may
-  use, as `nproc` reports them), each on one core, so a task must not
-  start more than one solver.
+- Tasks and simulations run `FORMAL_JOBS` at a time (default: the cores
+  the script may use, as `nproc` reports them), each on one core, so a task
+  must not start more than one solver.
 
 ## Simulations
 
@@ -28,8 +28,12 @@ every proof and every harness simulation of `dv/formal/` and of each
   root. Blank lines and lines starting with `#` are ignored.
 - Each run is built with
   `verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style`
-  and the top named on its line, then run with `+verilator+seed+1` and the
-  line's plusargs.
+  and the top named on its line, with the generated C++ and the runtime
+  compiled at `OPT_FAST` (default `-O1`), then run with `+verilator+seed+1`
+  and the line's plusargs.
+- Simulations share the pool of `FORMAL_JOBS` jobs with the proof tasks and
+  are started after every proof task has been started. Each build uses one
+  compile job.
 - A run passes when it exits with status 0, one of its last five output
   lines contains the word `PASS`, and its log holds no `%Error`. Each run
   has `SIM_TIMEOUT` seconds (default 600).
