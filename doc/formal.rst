@@ -703,10 +703,11 @@ Not covered
 ~~~~~~~~~~~
 
 - Two network-answered chunks of one ID returned in reverse order reach R
-  in step 11, past the depth. A cover run of the same harness reaches that
-  case at step 11, and the bounded proof at depth 12 did not finish within
-  five minutes of a read-only variant, so the case is covered by the
-  Verilator run and the reorder buffer testbench, not by the proof.
+  in step 11, past the depth, as a cover run of the harness with writes
+  held off showed. A bounded proof of that variant at depth 12 did not
+  finish step 11 within three minutes, and ``abc pdr`` on it gave no answer
+  within four, so the case is covered by the Verilator run and the reorder
+  buffer testbench, not by the proof.
 - Tile reset (flush and burst cut) is not covered.
 - There is no bounded liveness check, so a response held back forever is
   found only by the Verilator run.
@@ -802,7 +803,9 @@ and 3 and the earlier one in step 4, so the depth just covers it.
 Each of the last three steps took about five times as long as the one
 before it, the last 35 seconds, so depth 12 is the least that covers the
 reverse-order case. A packet that reuses a slot after its window has
-wrapped lies beyond the depth.
+wrapped lies beyond the depth. A full proof of the same task with ``abc pdr`` was
+tried and had settled one of its nine assertions when it was stopped after
+about five minutes, so no such task is part of ``make formal``.
 
 The Verilator run ``cld_stream_rx_formal_tb`` drives the harness for twenty
 episodes of 10,000 cycles, each with new contexts drawn during reset, and
