@@ -422,6 +422,18 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
      - Every input is kept backlogged with best-effort packets while two
        express flits to different outputs enter every four cycles. Every
        express head must take exactly three cycles.
+   * - ``express_rate_alone``, ``express_rate``, ``express_rate_on_time``,
+       ``express_rate_classes``
+     - Express packets of one to four flits queue at once on the west, north
+       and south inputs, all for the east output, in one round on VC 2 and one
+       on VC 5. The testbench returns each credit in the cycle after its flit,
+       so credits never hold the output back. The heads are 120 cycles late,
+       or on time when they arrive (``express_rate_on_time``). While two or
+       more inputs still hold express flits, the east link must carry an
+       express flit in every cycle, and the packets of every input VC must
+       leave in order. All but ``express_rate_alone`` add best-effort packets
+       for the same output on the same inputs, and ``express_rate_classes``
+       mixes the two express classes.
    * - ``reset_traffic``, ``reset_traffic_access_point``
      - Reset in the middle of traffic, in half the rounds with outputs held
        so that buffers are full. Flits on every VC reach the router in the

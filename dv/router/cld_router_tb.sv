@@ -187,6 +187,8 @@ module cld_router_tb;
   int bad_sent;
   int bad_reported;
   int bad_hidden;
+  int credit_delay;
+  int due_lateness;
 
   // Report and stop
 
@@ -540,7 +542,7 @@ module cld_router_tb;
       fail($sformatf("output %0d VC %0d sent a flit without a credit", port, flit.vc));
     outstanding[port][flit.vc]++;
     extra = chance(extra_delay_percent) ? pick(extra_delay_max + 1) : 0;
-    credit_queue[port].push_back('{due: now + CreditDelay + extra, vc: flit.vc});
+    credit_queue[port].push_back('{due: now + credit_delay + extra, vc: flit.vc});
     cum_out_flits++;
     port_flits[port]++;
     vc_flits[port][flit.vc]++;
@@ -957,6 +959,10 @@ module cld_router_tb;
           // Spread the express stamps so that heads meet at every lateness level
           flit.route = upstream_route(packets[id].dst, packets[id].vc);
           flit.route.due = cld_due_t'(id * 37);
+
+          // Stamp every head the same number of cycles late where a test asks for it
+          if (due_lateness >= 0)
+            flit.route.due = cld_due_t'(now - reset_released_at - due_lateness);
           packets[id].due_in = flit.route.due;
         end else begin
           flit.route = cld_route_t'(next_random());
@@ -1556,6 +1562,119 @@ module cld_router_tb;
     end
   endtask
 
+  // Contend for one express output VC from every router input and time the output
+  task automatic test_express_rate(int count, int lateness, int background, bit both_classes);
+    cld_table_entry_t entry;
+    int dest;
+    int inputs[$];
+    int first_id;
+    int last_id[NumPorts];
+    int busy_cycles;
+    int gaps;
+    int contenders;
+    int waiting;
+    int first_gap;
+    longint flits_before;
+    longint flits_now;
+    longint previous_head;
+    cld_vc_t vc;
+    cld_vc_t packet_vc;
+    bit started;
+    string mix;
+    dest = neighbour(CFG, neighbour(CFG, int'(node_id), PortEast), PortEast);
+    load_tables(0);
+    drain = 1'b1;
+    entry = '{
+        adaptive: 4'b0010,
+        rsp_escape: PortEast,
+        rsp_valid: 1'b1,
+        req_escape: PortEast,
+        req_valid: 1'b1
+    };
+    write_entry(node_id, dest, entry);
+    cfg_flush();
+    drain = 1'b0;
+    for (int p = 0; p < NumDirs; p++) if (is_link_port(p) && p != PortEast) inputs.push_back(p);
+    if (inputs.size() < 2 || !is_link_port(PortEast))
+      fail($sformatf("node %0d has no east link with two other router inputs", node_id));
+
+    // Return every credit in the cycle after its flit, so that one VC can send every cycle
+    credit_delay = 1;
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    due_lateness = lateness;
+    for (int round = 0; round < 2; round++) begin
+      vc  = (round == 0) ? VcReqExpress : VcRspExpress;
+      mix = both_classes ? " and the other class" : "";
+      $display(
+          "[%0d] round %0d: %0d express packets from each of %0d inputs on VC %0d%s, heads %0d cycles late, %0d%% best-effort beside them",
+          cycle, round, count, inputs.size(), vc, mix, lateness, background);
+
+      // Queue every packet at once, best-effort ones on other VCs of the same inputs
+      first_id = packet_count;
+      for (int i = 0; i < count; i++) begin
+        foreach (inputs[k]) begin
+          packet_vc = (both_classes && chance(50)) ? class_vc(!rsp_class(vc), 2) : vc;
+          last_id[inputs[k]] =
+              send_packet(inputs[k], packet_vc, endpoint(dest, PortLocal), 1 + pick(4));
+          if (chance(background))
+            void'(send_packet(
+                inputs[k], class_vc(chance(50), pick(2)), endpoint(dest, PortLocal), 1 + pick(5)
+            ));
+        end
+      end
+
+      // Count the idle output cycles while two or more inputs have flits left
+      started = 1'b0;
+      busy_cycles = 0;
+      gaps = 0;
+      first_gap = -1;
+      contenders = inputs.size();
+      flits_before = vc_flits[PortEast][VcReqExpress] + vc_flits[PortEast][VcRspExpress];
+      while (done_count < packet_count - first_live_id) begin
+        @(negedge clk);
+        flits_now = vc_flits[PortEast][VcReqExpress] + vc_flits[PortEast][VcRspExpress];
+        if (flits_now > flits_before) started = 1'b1;
+        if (started && contenders >= 2) begin
+          busy_cycles++;
+          if (flits_now == flits_before) begin
+            gaps++;
+            if (first_gap < 0) first_gap = int'(cycle);
+          end
+        end
+        flits_before = flits_now;
+        waiting = 0;
+        foreach (inputs[k]) waiting += !packets[last_id[inputs[k]]].done;
+        contenders = waiting;
+      end
+      $display(
+          "[%0d] east link sent %0d express flits in %0d contended cycles, %0d without (%0d per 1000 cycles), first at %0d",
+          cycle, busy_cycles - gaps, busy_cycles, gaps,
+          busy_cycles > 0 ? (busy_cycles - gaps) * 1000 / busy_cycles : 0, first_gap);
+      if (gaps > 0)
+        fail($sformatf(
+             "contended express output sent no express flit in %0d of %0d cycles", gaps, busy_cycles
+             ));
+
+      // Check the packets of each input VC left in order
+      foreach (inputs[k]) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          previous_head = -1;
+          for (int id = first_id; id < packet_count; id++) begin
+            if (packets[id].in_port != inputs[k] || packets[id].vc != v) continue;
+            if (packets[id].head_out <= previous_head)
+              fail($sformatf(
+                   "packet %0d left input %0d VC %0d ahead of an earlier one", id, inputs[k], v));
+            previous_head = packets[id].head_out;
+          end
+        end
+      end
+      wait_quiet("express rate");
+    end
+    credit_delay = CreditDelay;
+    due_lateness = -1;
+  endtask
+
   // Leave the local adaptive VC without credits and time the fall-back to escape
   task automatic test_patience_eject(int value);
     int id;
@@ -1636,12 +1755,10 @@ module cld_router_tb;
         fail($sformatf("packet %0d did not fall back to the north escape VC", blocked));
       // The held adaptive VC is not grantable, so patience must not delay the fall-back
       if (check_patience && latency != HopLatency)
-        fail($sformatf(
-             "fall-back after %0d cycles with patience %0d, expected %0d",
-             latency,
-             value,
-             HopLatency
-             ));
+        fail(
+            $sformatf(
+            "fall-back after %0d cycles with patience %0d, expected %0d", latency, value, HopLatency
+            ));
 
       $display("[%0d] release the credits, the next packet takes the adaptive VC again", cycle);
       hold[PortEast][class_vc(c==1, 1)] = 1'b0;
@@ -2570,6 +2687,8 @@ module cld_router_tb;
     bad_sent = 0;
     bad_reported = 0;
     bad_hidden = 0;
+    credit_delay = CreditDelay;
+    due_lateness = -1;
     reset_released_at = 0;
     for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -2624,6 +2743,12 @@ module cld_router_tb;
       end
       "express_priority": test_express_priority(200);
       "express_contention": test_express_contention(20);
+      "express_rate": begin
+        if (!$value$plusargs("packets=%d", count)) count = 40;
+        if (!$value$plusargs("lateness=%d", value)) value = 120;
+        if (!$value$plusargs("background=%d", phases)) phases = 0;
+        test_express_rate(count, value, phases, $test$plusargs("both_classes"));
+      end
       "patience_eject": test_patience_eject(value);
       "adaptive_reuse": test_adaptive_reuse(1'b0, value);
       "patience_held": test_adaptive_reuse(1'b1, value);
