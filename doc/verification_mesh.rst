@@ -434,6 +434,26 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
        leave in order. All but ``express_rate_alone`` add best-effort packets
        for the same output on the same inputs, and ``express_rate_classes``
        mixes the two express classes.
+   * - ``express_saturate``, ``express_saturate_one_class``,
+       ``express_two_class_ports``
+     - Single-flit express packets stream at full rate from four inputs into
+       one output, with heads on time and the normal credit loop, and the
+       output's express flits are counted over 1,000 cycles after 50 cycles
+       of warm-up. With two inputs on VC 2 and two on VC 5
+       (``express_saturate``), the east output must carry an express flit in
+       every cycle. With all four on VC 2 (``express_saturate_one_class``) it
+       must carry 790 to 800, the rate that four credits allow in a
+       five-cycle loop. ``express_two_class_ports`` contends for the local
+       output while the north and west inputs also carry express streams to
+       the east and north outputs, and it expects an express flit on the
+       local output in every cycle.
+   * - ``tail_then_head``
+     - A five-flit packet and a packet right behind it wait on the escape VC
+       of the west input after four flits have left on the four east
+       credits. The credits are then freed one per cycle, starting one to
+       four cycles later. Each flit must leave three cycles after its credit
+       is driven or one cycle after the flit before it, whichever is later,
+       so the second head leaves in the cycle after the tail.
    * - ``reset_traffic``, ``reset_traffic_access_point``
      - Reset in the middle of traffic, in half the rounds with outputs held
        so that buffers are full. Flits on every VC reach the router in the

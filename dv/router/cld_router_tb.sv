@@ -1675,6 +1675,105 @@ module cld_router_tb;
     due_lateness = -1;
   endtask
 
+  // Stream single-flit express packets from several inputs into one output and count its rate
+  task automatic test_express_saturate(string plan, int min_rate, int max_rate);
+    cld_endpoint_t via[NumPorts];
+    int source[$];
+    cld_vc_t source_vc[$];
+    int out_port;
+    int warmup;
+    int window;
+    longint flits_before;
+    longint rate;
+    load_tables(0);
+    plan_routes(via);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    due_lateness = 2;
+    warmup = 50;
+    window = 1000;
+    case (plan)
+      "both_classes": begin
+        out_port  = PortEast;
+        source    = '{PortNorth, PortWest, PortSouth, PortLocal};
+        source_vc = '{VcReqExpress, VcReqExpress, VcRspExpress, VcRspExpress};
+      end
+      "one_class": begin
+        out_port  = PortEast;
+        source    = '{PortNorth, PortWest, PortSouth, PortLocal};
+        source_vc = '{VcReqExpress, VcReqExpress, VcReqExpress, VcReqExpress};
+      end
+      default: begin
+        out_port  = PortLocal;
+        source    = '{PortEast, PortWest, PortSouth, PortNorth};
+        source_vc = '{VcReqExpress, VcReqExpress, VcRspExpress, VcRspExpress};
+      end
+    endcase
+    $display("[%0d] single-flit express streams from %0d inputs into output %0d (%s)", cycle,
+             source.size(), out_port, plan);
+
+    // Queue more than the inputs can carry in the run
+    for (int i = 0; i < warmup + window; i++) begin
+      foreach (source[k]) void'(send_packet(source[k], source_vc[k], via[out_port], 1));
+
+      // Load the north and west inputs with express streams to other outputs
+      if (plan == "two_class_ports") begin
+        void'(send_packet(PortNorth, VcReqExpress, via[PortEast], 1));
+        void'(send_packet(PortWest, VcRspExpress, via[PortNorth], 1));
+      end
+    end
+    run_cycles(warmup);
+    flits_before = vc_flits[out_port][VcReqExpress] + vc_flits[out_port][VcRspExpress];
+    run_cycles(window);
+    rate = (vc_flits[out_port][VcReqExpress] + vc_flits[out_port][VcRspExpress] - flits_before) *
+        1000 / window;
+    $display("[%0d] output %0d carried %0d express flits per 1000 cycles", cycle, out_port, rate);
+    if (rate < min_rate || rate > max_rate)
+      fail($sformatf("express rate %0d per 1000 cycles outside %0d to %0d", rate, min_rate, max_rate
+           ));
+    wait_quiet("express streams");
+    due_lateness = -1;
+  endtask
+
+  // A head right behind a tail that waits for credits leaves in the cycle after the tail
+  task automatic test_tail_then_head();
+    cld_endpoint_t via[NumPorts];
+    int first;
+    int second;
+    load_tables(0);
+    plan_routes(via);
+    extra_delay_percent = 0;
+    send_rate = 1000;
+    for (int start = 1; start <= 4; start++) begin
+      $display(
+          "[%0d] five-flit packet and a head on escape from the west, east credits held, freed from %0d cycles on",
+          cycle, start);
+      hold_port(PortEast, 1'b1);
+      first  = send_packet(PortWest, VcReqEscape, via[PortEast], 5);
+      second = send_packet(PortWest, VcReqEscape, via[PortEast], 1 + pick(3));
+      wait_sent(second);
+      run_cycles(8);
+      if (packets[first].flits_out != VcDepth)
+        fail($sformatf(
+             "%0d flits of the first packet left on four credits", packets[first].flits_out));
+
+      // Free one credit per cycle and time every flit against it
+      turn_check[PortEast][VcReqEscape] = 1'b1;
+      run_cycles(start - 1);
+      for (int k = 0; k < VcDepth; k++) free_credit(PortEast, VcReqEscape);
+      run_cycles(10);
+      if (!packets[second].done || packets[second].head_out != packets[first].tail_out + 1)
+        fail($sformatf(
+             "head left %0d cycles after the tail before it",
+             packets[second].head_out - packets[first].tail_out
+             ));
+      turn_check[PortEast][VcReqEscape] = 1'b0;
+      hold_port(PortEast, 1'b0);
+      wait_quiet("tail then head");
+    end
+    $display("[%0d] %0d flits timed against their freed credit", cycle, turn_checked);
+  endtask
+
   // Leave the local adaptive VC without credits and time the fall-back to escape
   task automatic test_patience_eject(int value);
     int id;
@@ -2669,6 +2768,7 @@ module cld_router_tb;
     int max_rate;
     int vc;
     int phases;
+    string plan;
 
     errors = 0;
     cycle = 0;
@@ -2743,6 +2843,13 @@ module cld_router_tb;
       end
       "express_priority": test_express_priority(200);
       "express_contention": test_express_contention(20);
+      "express_saturate": begin
+        if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 1000;
+        if (!$value$plusargs("max_rate=%d", max_rate)) max_rate = 1000;
+        if (!$value$plusargs("plan=%s", plan)) plan = "both_classes";
+        test_express_saturate(plan, min_rate, max_rate);
+      end
+      "tail_then_head": test_tail_then_head();
       "express_rate": begin
         if (!$value$plusargs("packets=%d", count)) count = 40;
         if (!$value$plusargs("lateness=%d", value)) value = 120;
