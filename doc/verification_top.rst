@@ -134,6 +134,18 @@ parameters differ from those of the library. Signals inside the two modules
 cannot be traced, so you set ``USE_LIBRARIES=0`` to build a folder from the RTL
 alone. ``make lint`` and ``make elab`` always read the RTL.
 
+A passing test writes its coverage data itself, through
+``cld_coverage_save`` in ``dv/common/cld_coverage.cpp``, just before
+``$finish``. The final block of each library wrapper deletes its library
+model, and the write that the Verilator main loop makes after the final blocks
+would read that model's counters from freed memory. That write goes to
+``/dev/null``. Without the save, most points inside a library read about 1.7
+billion in ``top_small`` and counted as hit whether or not a test reached
+them, and the figures changed when only the testbench files were built without
+coverage, although both builds ran the same handshakes in the same cycles.
+With it, the two builds give the same count at every RTL coverage point in
+each of the 17 tests of ``top_small``.
+
 Tests
 -----
 

@@ -5,6 +5,8 @@ package cld_tb_pkg;
 
   `include "cld_mem_dpi.svh"
 
+  import "DPI-C" function void cld_coverage_save();
+
   localparam int unsigned TileBusBytes = TileDataWidth / 8;
   localparam int unsigned RegionBusBytes = RegionDataWidth / 8;
   localparam int unsigned NumIds = 1 << TileIdWidth;

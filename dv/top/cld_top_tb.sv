@@ -173,6 +173,7 @@ module cld_top_tb;
   task automatic finish_test();
     if (total_errors == 0) begin
       $display("PASS %s (%0d network cycles)", test_name, noc_cycle);
+      cld_coverage_save();
       $finish;
     end else begin
       $display("FAIL %s: %0d errors", test_name, total_errors);

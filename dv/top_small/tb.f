@@ -8,6 +8,7 @@
 dv/common/cld_tb_if.sv
 dv/common/cld_tb_pkg.sv
 dv/top/cld_top_tb.sv
+dv/common/cld_coverage.cpp
 dv/model/cld_mem.c
 dv/model/cld_topo.c
 dv/model/cld_route.c

@@ -229,6 +229,7 @@ module cld_top_stream_tb;
     model_errors = cld_stream_finish();
     if (total_errors + model_errors == 0) begin
       $display("PASS %s (%0d network cycles)", test_name, noc_cycle);
+      cld_coverage_save();
       $finish;
     end else begin
       $display("FAIL %s: %0d testbench errors, %0d model errors", test_name, total_errors,
