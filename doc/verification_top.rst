@@ -21,6 +21,13 @@ its outputs 1 ps after the rising edge of its clock and samples the handshakes
 at the falling edge, so it never races the design. The network clock has a
 2083 ps period and the tile clock a 1667 ps period with an unrelated phase.
 
+A flit monitor (``dv/common/cld_flight_monitor.sv``) is bound into
+``cld_mesh`` in both builds. At every falling edge of the network clock it
+counts the valid flits on the local and access-point links into the mesh and
+out of it, and it notes every cycle in which a flit is on those links or
+inside the mesh. A test zeroes the counts while the network is empty, because
+the links hold random values in the first cycle of reset.
+
 .. list-table:: Bus-functional models
    :header-rows: 1
 
@@ -242,6 +249,55 @@ whose route is not loaded gets DECERR, which the model predicts.
        8,000 tile cycles after 3,000 cycles of warm-up. The test fails below
        14.4 bytes per tile cycle (90% of 9.6 GB/s).
 
+Configuration tests
+~~~~~~~~~~~~~~~~~~~
+
+Both builds, ``dv/top`` and ``dv/top_stream`` at 8x8 and ``dv/top_small``
+at 4x4, run four tests of the configuration path from the APB port to every
+node. They are written from the
+register specification and wait on the APB handshake or on STATUS, never on a
+fixed number of cycles, so they hold whatever the number of register stages
+between ``cld_cfg`` and the nodes. The pairs of ``cfg_reports`` come from a
+quad tree over the node positions, in which a block at level k covers 2^k by
+2^k positions and its four children are numbered south-west, south-east,
+north-west and north-east. In the 8x8 builds they are nodes 0 and 1 and nodes
+2 and 11 (one 2x2 block), 8 and 2 (one 4x4 block, the lower node in the later
+child), and 7 and 33 and 12 and 3 (the whole mesh). In the 4x4 builds they are
+0 and 1, 4 and 2, and 13 and 7.
+
+.. list-table:: Configuration tests
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``cfg_nodes``
+     - With DRAIN set, a random routing-table entry and an interface register
+       are written at every live node and then read back: LAT_THRESHOLD in
+       the memory build, SBUCKET_RATE of every tile and access-point endpoint
+       in the stream build. Reads of both offsets at nodes under a region and
+       past the mesh answer PSLVERR with zero data.
+   * - ``cfg_drain``
+     - The corner tiles, the nodes farthest from ``cld_cfg``, carry traffic
+       (reads of both regions in the memory build, frames to the opposite
+       corner in the stream build). DRAIN is set at eight points of the
+       traffic, and STATUS is read until DRAINED is 1. No STATUS read that
+       returns DRAINED may overlap a cycle with a flit in the mesh or on its
+       edge links, and no flit may enter the mesh during 100 cycles after it.
+   * - ``cfg_reports``
+     - The tiles of each pair of nodes offer a request to an unroutable
+       destination in the same tile cycle, once in each order. UNROUTE is read
+       until it is valid, and it must then hold the lower node with overflow
+       set, and IRQ_STATUS bit 1 must be set. The memory build clears the two
+       source entries first and the stream build sends to the local port of a
+       node under a region.
+   * - ``cfg_reset_access``
+     - The network is reset ten times, and an APB transfer starts its setup
+       phase in each of the first ten cycles after the release: a global
+       read, a PATIENCE write and read-back, or reads of an interface
+       register of the farthest corner node. Each must complete with the
+       reset value or the written value. The tables are then reloaded and the
+       corner tiles carry traffic.
+
 Cover points
 ------------
 
@@ -278,12 +334,22 @@ Cover points
      - ``ap_spread``
    * - Route around the west region
      - ``west_around``
+   * - Table entry and interface register written and read at every node
+     - ``cfg_nodes``
+   * - DRAINED polled with flits in flight toward the corner tiles
+     - ``cfg_drain``
+   * - Two unroutable reports in one cycle from nodes that meet at each tree
+       level
+     - ``cfg_reports``
+   * - APB setup in each of the first ten cycles after the network reset
+     - ``cfg_reset_access``
 
 Results
 -------
 
 The small build was run with seed 1 and random initial state, as ``make
-test`` runs it. It simulates about 1,000 network cycles per second. The
+test`` runs it, on the present configuration path, in which ``cld_cfg``
+reaches every node through one request register. It simulates about 1,000 network cycles per second. The
 default build was run the same way, with the router and initiator interface
 taken from the default-configuration libraries.
 
@@ -314,6 +380,8 @@ taken from the default-configuration libraries.
      - passes in 4,170 network cycles
    * - ``random_seed1``, ``random_seed2``, ``backpressure``
      - pass in 3,928, 3,034 and 3,259 network cycles
+   * - ``cfg_nodes``, ``cfg_drain``, ``cfg_reports``, ``cfg_reset_access``
+     - pass in 2,326, 4,804, 1,978 and 2,956 network cycles
 
 .. list-table:: Default build, seed 1
    :header-rows: 1
@@ -328,6 +396,8 @@ taken from the default-configuration libraries.
      - passes in 4,265 network cycles
    * - ``bandwidth``
      - passes in 9,328 network cycles
+   * - ``cfg_nodes``, ``cfg_drain``, ``cfg_reports``, ``cfg_reset_access``
+     - pass in 2,578, 6,931, 1,602 and 8,786 network cycles
 
 .. list-table:: Measured results
    :header-rows: 1

@@ -15,6 +15,11 @@ package cld_tb_pkg;
   int total_errors;
   bit trace;
 
+  // Mesh edge counts of the flit monitor, and a flag it sets while a flit is in the mesh
+  longint mesh_flits_in;
+  longint mesh_flits_out;
+  bit mesh_busy;
+
   function automatic void report_error(string who, string message);
     total_errors++;
     if (total_errors <= ErrorPrintLimit) $display("[%0t] ERROR %s: %s", $time, who, message);

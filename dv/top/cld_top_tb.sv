@@ -38,6 +38,8 @@ module cld_top_tb;
   cld_apb_rsp_t apb_rsp;
   logic irq;
 
+  typedef int int_queue_t[$];
+
   string test_name;
   int unsigned seed;
   longint max_cycles;
@@ -113,6 +115,17 @@ module cld_top_tb;
   );
   assign apb_req = apb_if.req;
   assign apb_if.rsp = apb_rsp;
+
+  // Count the flits on the mesh edges
+  bind cld_mesh cld_flight_monitor #(
+      .CFG(CFG)
+  ) u_flight_monitor (
+      .clk_i(clk_i),
+      .local_in_flit_i(local_in_flit_i),
+      .local_out_flit_o(local_out_flit_o),
+      .ap_in_flit_i(ap_in_flit_i),
+      .ap_out_flit_o(ap_out_flit_o)
+  );
 
   // Stop a stalled or overlong run
   always @(posedge clk_tile) tile_cycle++;
@@ -240,6 +253,11 @@ module cld_top_tb;
   bit table_needed[MaxNodes][MaxNodes];
   int active_tiles[$];
 
+  // Entry that load_tables writes, zero where the test needs no route
+  function automatic logic [RegWidth-1:0] loaded_value(int node, int dest);
+    return table_needed[node][dest] ? table_entry[node][dest] : '0;
+  endfunction
+
   function automatic void need_route(int src, int dst);
     int length;
     length = cld_model_route_length(src, dst);
@@ -265,6 +283,7 @@ module cld_top_tb;
   function automatic void plan_routes();
     int south_tile;
     int north_tile;
+    int_queue_t corners;
 `ifdef CLD_SMALL
     for (int t = 0; t < NumTiles; t++) need_tile(t, 0);
 `else
@@ -283,6 +302,13 @@ module cld_top_tb;
         need_tile(1, 0);
         need_tile(1, 1);
       end
+      "cfg_nodes", "cfg_reports": ;
+      "cfg_drain", "cfg_reset_access": begin
+        corners = corner_nodes();
+        foreach (corners[i]) begin
+          for (int r = 0; r < NumRegions; r++) need_tile(node_tile(CFG, corners[i]), r);
+        end
+      end
       default: begin
         for (int t = 0; t < NumTiles; t++) begin
           for (int r = 0; r < NumRegions; r++) need_tile(t, r, smoke_ap(r, t));
@@ -290,6 +316,17 @@ module cld_top_tb;
       end
     endcase
 `endif
+  endfunction
+
+  // Live nodes at the corners of the mesh, the farthest from the configuration block
+  function automatic int_queue_t corner_nodes();
+    int_queue_t nodes;
+    int corner;
+    for (int i = 0; i < 4; i++) begin
+      corner = ((i / 2) * (CFG.mesh_y - 1)) * CFG.mesh_x + (i % 2) * (CFG.mesh_x - 1);
+      if (node_live(CFG, corner)) nodes.push_back(corner);
+    end
+    return nodes;
   endfunction
 
   // Access point that the reset access-point table gives the smoke burst of a tile
@@ -729,6 +766,240 @@ module cld_top_tb;
     cld_mem_set_route(node, dest, int'(table_entry[node][dest][0]));
     resume();
     masters[0].read(4'd5, addr, 7, 4, BurstIncr, b);
+  endtask
+
+  // Write and read back a table entry and an interface register at every node
+  task automatic test_cfg_nodes();
+    logic [RegWidth-1:0] data;
+    logic [RegWidth-1:0] entry[MaxNodes];
+    logic [RegWidth-1:0] threshold[MaxNodes];
+    int dest[MaxNodes];
+    cld_random rng;
+    rng = new(seed * 71 + 5);
+    drain();
+    step("write a table entry and LAT_THRESHOLD at every node");
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      dest[n] = int'(rng.below(NumNodes));
+      entry[n] = rng.next();
+      threshold[n] = rng.next();
+      reg_write(node_reg(n, OffsetTable + 12'(4 * dest[n])), entry[n]);
+      reg_write(node_reg(n, OffsetNiLatThreshold), threshold[n]);
+    end
+
+    step("read every node back");
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      reg_check(node_reg(n, OffsetTable + 12'(4 * dest[n])), entry[n] & 32'hfff);
+      reg_check(node_reg(n, OffsetNiLatThreshold), threshold[n], 32'hffff);
+    end
+
+    step("nodes under a region and past the mesh answer PSLVERR");
+    for (int n = 0; n < MaxNodes; n++) begin
+      if (n < NumNodes && node_live(CFG, n)) continue;
+      reg_read(node_reg(n, OffsetTable), data, 1'b1);
+      if (data != 0) report_error("apb", $sformatf("node %0d read %08h with PSLVERR", n, data));
+      reg_read(node_reg(n, OffsetNiLatThreshold), data, 1'b1);
+      if (data != 0) report_error("apb", $sformatf("node %0d read %08h with PSLVERR", n, data));
+    end
+
+    step("restore the reset values");
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      reg_write(node_reg(n, OffsetTable + 12'(4 * dest[n])), loaded_value(n, dest[n]));
+      reg_write(node_reg(n, OffsetNiLatThreshold), 32'hffff);
+    end
+    resume();
+  endtask
+
+  // Drain with reads in flight toward the corner tiles, which DRAINED must wait for
+  task automatic test_cfg_drain();
+    logic [RegWidth-1:0] data;
+    int_queue_t corners;
+    cld_burst b;
+    cld_random rng;
+    int tile;
+    int polls_busy;
+    bit drained;
+    longint entered;
+    rng = new(seed * 53 + 9);
+    corners = corner_nodes();
+    set_region_timing(6, 10, 0, 1'b1);
+    foreach (corners[i]) masters[node_tile(CFG, corners[i])].set_delays(0, 0);
+
+    // Count from an empty network, because the links may hold random values before reset
+    mesh_flits_in  = 0;
+    mesh_flits_out = 0;
+    for (int round = 0; round < 8; round++) begin
+      for (int k = 0; k < 6; k++) begin
+        foreach (corners[i]) begin
+          tile = node_tile(CFG, corners[i]);
+          b = new(1'b0, tile_id(k), ap_address((round + k) % NumRegions, int'(rng.below(8)), tile,
+                                               8 * round + k), 31, 4, BurstIncr);
+          masters[tile].issue(b);
+        end
+      end
+
+      // Set DRAIN at a different point of the traffic in each round
+      repeat (10 + 23 * round) @(posedge clk_noc);
+      @(negedge clk_noc);
+      step($sformatf("round %0d: DRAIN with %0d flits in the mesh", round,
+                     mesh_flits_in - mesh_flits_out));
+      reg_write(RegCtrl, 32'h1);
+      drained = 1'b0;
+      polls_busy = 0;
+      for (int i = 0; i < 2000 && !drained; i++) begin
+        mesh_busy = 1'b0;
+        reg_read(RegStatus, data);
+        if (data[0]) begin
+          drained = 1'b1;
+          if (mesh_busy)
+            report_error("test", "STATUS.DRAINED read 1 while a flit was in the mesh");
+        end else if (mesh_busy) begin
+          polls_busy++;
+        end
+      end
+      if (!drained) report_error("test", "STATUS.DRAINED never read 1");
+      step($sformatf("DRAINED after %0d reads that saw flits in the mesh", polls_busy));
+
+      // Nothing may move while the network stays drained
+      entered = mesh_flits_in;
+      repeat (100) @(posedge clk_noc);
+      if (mesh_flits_in != entered || mesh_flits_in != mesh_flits_out)
+        report_error("test", "a flit entered the mesh while it was drained");
+      resume();
+      foreach (corners[i]) masters[node_tile(CFG, corners[i])].wait_idle();
+    end
+    set_region_timing(2, 0, 0, 1'b0);
+  endtask
+
+  // Reads that no router can route, from pairs of nodes whose reports first meet at each level
+  // of a quad tree over the node positions, reach the UNROUTE log in one cycle
+  task automatic test_cfg_reports();
+    int pairs[$];
+`ifdef CLD_SMALL
+    pairs = '{0, 1, 4, 2, 13, 7};
+`else
+    pairs = '{0, 1, 2, 11, 8, 2, 7, 33, 12, 3};
+`endif
+    for (int i = 0; i < pairs.size(); i += 2) begin
+      report_pair(pairs[i], pairs[i+1]);
+      report_pair(pairs[i+1], pairs[i]);
+    end
+  endtask
+
+  // Two tiles read an address without a route in the same tile cycle
+  task automatic report_pair(int issue_first, int issue_second);
+    cld_burst b[2];
+    int node[2];
+    int tile[2];
+    int dest[2];
+    int ap[2];
+    int low;
+    logic [AddrWidth-1:0] addr;
+    logic [RegWidth-1:0] data;
+    node[0] = issue_first;
+    node[1] = issue_second;
+    low = (node[0] < node[1]) ? 0 : 1;
+    for (int i = 0; i < 2; i++) begin
+      tile[i] = node_tile(CFG, node[i]);
+      addr = ap_address(0, 3, tile[i], 20);
+      ap[i] = cld_mem_ap_of(node[i], addr);
+      dest[i] = ap_node(CFG, 0, ap[i]);
+      masters[tile[i]].set_delays(0, 0);
+      b[i] = new(1'b0, 4'd9, addr, 3, 4, BurstIncr);
+    end
+    step($sformatf("nodes %0d and %0d report an unroutable destination in one cycle", node[0],
+                   node[1]));
+
+    // Clear the entries of both source routers for their destinations
+    drain();
+    for (int i = 0; i < 2; i++) begin
+      reg_write(node_reg(node[i], OffsetTable + 12'(4 * dest[i])), 32'h0);
+      cld_mem_set_route(node[i], dest[i], 0);
+    end
+    resume();
+    reg_write(RegUnroute, 32'h0);
+    reg_write(RegIrqStatus, 32'h3);
+    @(posedge clk_tile);
+    masters[tile[0]].issue(b[0]);
+    masters[tile[1]].issue(b[1]);
+    masters[tile[0]].wait_done(b[0]);
+    masters[tile[1]].wait_done(b[1]);
+
+    // Expect the lower node logged with overflow
+    data = '0;
+    for (int polls = 0; polls < 50 && !data[0]; polls++) reg_read(RegUnroute, data);
+    if (data[1:0] != 2'b11 || data[7:2] != 6'(node[low]) || data[13:8] != 6'(dest[low]) ||
+        data[16:14] != 3'(ap_dir(CFG, 0, ap[low])))
+      report_error("test", $sformatf(
+                   "UNROUTE %08h, expected node %0d, destination %0d port %0d, overflow",
+                   data,
+                   node[low],
+                   dest[low],
+                   ap_dir(
+                       CFG, 0, ap[low]
+                   )
+                   ));
+    reg_check(RegIrqStatus, 32'h2, 32'h2);
+    reg_write(RegUnroute, 32'h0);
+    reg_check(RegUnroute, 32'h0);
+    reg_write(RegIrqStatus, 32'h2);
+
+    // Restore the entries
+    drain();
+    for (int i = 0; i < 2; i++) begin
+      reg_write(node_reg(node[i], OffsetTable + 12'(4 * dest[i])), loaded_value(node[i], dest[i]));
+      cld_mem_set_route(node[i], dest[i], int'(loaded_value(node[i], dest[i]) & 32'h1));
+    end
+    resume();
+  endtask
+
+  // APB transfers whose setup cycle is each of the first cycles after the network reset
+  task automatic test_cfg_reset_access();
+    int_queue_t corners;
+    int far_node;
+    int tile;
+    cld_burst b;
+    corners = corner_nodes();
+    far_node = corners[corners.size()-1];
+    for (int delay = 0; delay < 10; delay++) begin
+      step($sformatf("network reset, APB setup %0d cycles after its release", delay));
+      @(negedge clk_noc);
+      rst_noc_n = 1'b0;
+      repeat (4) @(posedge clk_noc);
+      @(negedge clk_noc);
+      rst_noc_n = 1'b1;
+      repeat (delay) @(posedge clk_noc);
+      case (delay % 3)
+        0: reg_check(RegId, 32'hca1d_0100);
+        1: begin
+          reg_write(RegPatience, 32'h7);
+          reg_check(RegPatience, 32'h7, 32'hff);
+        end
+        default: begin
+          reg_check(node_reg(far_node, OffsetNiLatThreshold), 32'hffff, 32'hffff);
+          reg_write(node_reg(far_node, OffsetNiLatThreshold), 32'h1234);
+          reg_check(node_reg(far_node, OffsetNiLatThreshold), 32'h1234, 32'hffff);
+        end
+      endcase
+      reg_check(RegCtrl, 32'h1, 32'h1);
+      reg_check(node_reg(far_node, OffsetTable), 32'h0);
+    end
+
+    step("reload the tables and carry traffic after the resets");
+    mesh_flits_in  = 0;
+    mesh_flits_out = 0;
+    reg_write(RegPatience, 32'h4);
+    model_ap_tables_reset();
+    bring_up();
+    foreach (corners[i]) begin
+      tile = node_tile(CFG, corners[i]);
+      for (int r = 0; r < NumRegions; r++) begin
+        masters[tile].write(4'd1, ap_address(r, 1, tile, 2), 7, 4, BurstIncr, b);
+        masters[tile].read(4'd1, ap_address(r, 1, tile, 2), 7, 4, BurstIncr, b);
+      end
+    end
   endtask
 
   // Reads of every access point of every region land on the right port
@@ -1219,6 +1490,10 @@ module cld_top_tb;
       "network_reset": test_network_reset();
       "west_around": test_west_around();
       "bandwidth": test_bandwidth();
+      "cfg_nodes": test_cfg_nodes();
+      "cfg_drain": test_cfg_drain();
+      "cfg_reports": test_cfg_reports();
+      "cfg_reset_access": test_cfg_reset_access();
       "random": begin
         step($sformatf("%0d random bursts per tile", count));
         set_region_timing(4, 12, stall_pct, 1'b1);
