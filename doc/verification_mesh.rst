@@ -54,6 +54,12 @@ scoreboard checks every arriving flit:
   that would take it above four;
 - no router reports a route error.
 
+The small build (``dv/mesh``) also binds a probe into every router that
+records the router's reset at each falling clock edge. A concurrent assertion
+in the harness then checks at every rising edge that the live routers are
+either all in reset or all out of it, because the express schedule assumes
+that every router leaves reset in the same cycle.
+
 At the end of a test the harness sets drain and expects every live router to
 report idle within 500 cycles. Then every packet must have arrived. A run
 fails when no packet has arrived for 4,000 cycles while some are outstanding,
@@ -281,6 +287,12 @@ Cover points
      - every test
    * - Idle reported after traffic with drain set
      - every test
+   * - Every router enters and leaves reset in the same cycle
+     - every test of ``dv/mesh``
+   * - Contended express output carries an express flit in every cycle
+     - ``router/express_rate_alone``, ``router/express_saturate``
+   * - Head right behind a tail that waits for credits leaves in the next cycle
+     - ``router/tail_then_head``
 
 Running
 -------

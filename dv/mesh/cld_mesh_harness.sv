@@ -1094,6 +1094,9 @@ module cld_mesh_harness
     if (errors == 0) begin
       $display("PASS %s (%s configuration, %0d packets, %0d cycles)", test_name, NAME,
                packets.size(), cycle);
+`ifdef CLD_COVERAGE_SAVE
+      cld_mesh_tb_pkg::cld_coverage_save();
+`endif
       $finish;
     end else begin
       $display("FAIL %s (%s configuration, %0d errors)", test_name, NAME, errors);
@@ -1181,6 +1184,19 @@ module cld_mesh_harness
     endcase
     finish_test();
   end
+
+`ifdef CLD_MESH_SMALL
+  // Every router enters and leaves reset in the same cycle
+  logic [MaxNodes-1:0] live_nodes;
+  always_comb begin
+    live_nodes = '0;
+    for (int n = 0; n < Nodes; n++) live_nodes[n] = node_live(CFG, n);
+  end
+
+  assert property (@(posedge clk) (router_in_reset & live_nodes) == '0 ||
+                                   (router_in_reset & live_nodes) == live_nodes)
+  else fail($sformatf("routers %b in reset, others out", router_in_reset & live_nodes));
+`endif
 
   // Stop a run that never ends
   initial begin

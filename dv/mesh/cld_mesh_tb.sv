@@ -19,6 +19,15 @@ module cld_mesh_tb;
   ) u_small ();
 `endif
 
+`ifdef CLD_MESH_SMALL
+  // Probe the reset of every router
+  bind cld_router cld_router_reset_probe u_reset_probe (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .node_id_i(node_id_i)
+  );
+`endif
+
   // Refuse a configuration this build does not contain
   initial begin
     string selected;

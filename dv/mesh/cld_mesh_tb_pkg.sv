@@ -4,6 +4,13 @@ package cld_mesh_tb_pkg;
 
   import cld_pkg::*;
 
+`ifdef CLD_COVERAGE_SAVE
+  import "DPI-C" function void cld_coverage_save();
+`endif
+
+  // Routers in reset, one bit per node, written by the reset probes
+  logic [MaxNodes-1:0] router_in_reset = '0;
+
   // VC kinds inside a class
   localparam int KindEscape = 0;
   localparam int KindAdaptive = 1;
