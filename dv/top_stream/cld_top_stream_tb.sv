@@ -42,6 +42,8 @@ module cld_top_stream_tb;
   cld_apb_rsp_t apb_rsp;
   logic irq;
 
+  typedef int int_queue_t[$];
+
   string test_name;
   int unsigned seed;
   longint max_cycles;
@@ -95,6 +97,17 @@ module cld_top_stream_tb;
       .apb_req_i(apb_req),
       .apb_rsp_o(apb_rsp),
       .irq_o(irq)
+  );
+
+  // Count the flits on the mesh edges
+  bind cld_mesh cld_flight_monitor #(
+      .CFG(CFG)
+  ) u_flight_monitor (
+      .clk_i(clk_i),
+      .local_in_flit_i(local_in_flit_i),
+      .local_out_flit_o(local_out_flit_o),
+      .ap_in_flit_i(ap_in_flit_i),
+      .ap_out_flit_o(ap_out_flit_o)
   );
 
   // Port bundles, tiles first, then access points
@@ -1353,6 +1366,237 @@ module cld_top_stream_tb;
   endtask
 
 
+  // Live nodes at the corners of the mesh, the farthest from the configuration block
+  function automatic int_queue_t corner_nodes();
+    int_queue_t nodes;
+    int corner;
+    for (int i = 0; i < 4; i++) begin
+      corner = ((i / 2) * (CFG.mesh_y - 1)) * CFG.mesh_x + (i % 2) * (CFG.mesh_x - 1);
+      if (node_live(CFG, corner)) nodes.push_back(corner);
+    end
+    return nodes;
+  endfunction
+
+  // Write and read back a table entry and SBUCKET_RATE of every endpoint at every node
+  task automatic test_cfg_nodes();
+    logic [RegWidth-1:0] data;
+    logic [RegWidth-1:0] entry[MaxNodes];
+    logic [RegWidth-1:0] rate[NumEndpoints];
+    int dest[MaxNodes];
+    step("write a table entry at every node and SBUCKET_RATE at every endpoint");
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      dest[n] = int'(rng.below(NumNodes));
+      entry[n] = rng.next();
+      reg_write(node_reg(n, OffsetTable + 12'(4 * dest[n])), entry[n]);
+    end
+    for (int e = 0; e < NumEndpoints; e++) begin
+      rate[e] = rng.next();
+      reg_write(stream_reg(e, int'(OffsetStreamBucketRate)), rate[e]);
+    end
+
+    step("read every node back");
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      reg_check(node_reg(n, OffsetTable + 12'(4 * dest[n])), entry[n] & 32'hfff, '1, "TABLE");
+    end
+    for (int e = 0; e < NumEndpoints; e++)
+      reg_check(stream_reg(e, int'(OffsetStreamBucketRate)), rate[e], 32'hff, "SBUCKET_RATE");
+
+    step("nodes under a region and past the mesh answer PSLVERR");
+    for (int n = 0; n < MaxNodes; n++) begin
+      if (n < NumNodes && node_live(CFG, n)) continue;
+      reg_read(node_reg(n, OffsetTable), data, 1'b1);
+      if (data != 0) report_error("apb", $sformatf("node %0d read %08h with PSLVERR", n, data));
+      reg_read(node_reg(n, 12'hc00 + 12'(OffsetStreamBucketRate)), data, 1'b1);
+      if (data != 0) report_error("apb", $sformatf("node %0d read %08h with PSLVERR", n, data));
+    end
+
+    step("restore the tables and rates");
+    for (int n = 0; n < NumNodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      reg_write(node_reg(n, OffsetTable + 12'(4 * dest[n])), loaded_entry[n][dest[n]]);
+    end
+    for (int e = 0; e < NumEndpoints; e++)
+      reg_write(stream_reg(e, int'(OffsetStreamBucketRate)), 32'd13);
+  endtask
+
+  // Drain with frames in flight toward the corner tiles, which DRAINED must wait for
+  task automatic test_cfg_drain();
+    logic [RegWidth-1:0] data;
+    int_queue_t corners;
+    int source[4];
+    int destination[4];
+    int polls_busy;
+    bit drained;
+    longint entered;
+    corners = corner_nodes();
+
+    // Send from each corner tile to the opposite one
+    foreach (corners[i]) begin
+      source[i] = node_tile(CFG, corners[i]);
+      destination[i] = node_tile(CFG, corners[corners.size()-1-i]);
+    end
+`ifndef CLD_SMALL
+    graph_source.delete();
+    graph_destination.delete();
+    foreach (corners[i]) graph_flow(source[i], destination[i]);
+    build_tables(1'b1);
+    load_tables();
+`endif
+    foreach (corners[i]) connect(source[i], destination[i], StreamDefaultWindow);
+    set_delays(0, 0);
+    resume();
+
+    // Count from an empty network, because the links may hold random values before reset
+    mesh_flits_in  = 0;
+    mesh_flits_out = 0;
+    for (int round = 0; round < 8; round++) begin
+      foreach (corners[i]) begin
+        for (int k = 0; k < 4; k++)
+          txs[source[i]].send(make_frame(source[i], destination[i], 1 + int'(rng.below(16))));
+      end
+
+      // Set DRAIN at a different point of the traffic in each round
+      repeat (10 + 23 * round) @(posedge clk_noc);
+      @(negedge clk_noc);
+      step($sformatf("round %0d: DRAIN with %0d flits in the mesh", round,
+                     mesh_flits_in - mesh_flits_out));
+      reg_write(RegCtrl, 32'h1);
+      drained = 1'b0;
+      polls_busy = 0;
+      for (int i = 0; i < 2000 && !drained; i++) begin
+        mesh_busy = 1'b0;
+        reg_read(RegStatus, data);
+        if (data[0]) begin
+          drained = 1'b1;
+          if (mesh_busy)
+            report_error("test", "STATUS.DRAINED read 1 while a flit was in the mesh");
+        end else if (mesh_busy) begin
+          polls_busy++;
+        end
+      end
+      if (!drained) report_error("test", "STATUS.DRAINED never read 1");
+      step($sformatf("DRAINED after %0d reads that saw flits in the mesh", polls_busy));
+
+      // Nothing may move while the network stays drained
+      entered = mesh_flits_in;
+      repeat (100) @(posedge clk_noc);
+      if (mesh_flits_in != entered || mesh_flits_in != mesh_flits_out)
+        report_error("test", "a flit entered the mesh while it was drained");
+      resume();
+      wait_delivered();
+    end
+  endtask
+
+  // Frames to a destination under a region, from pairs of nodes whose reports first meet at each
+  // level of a quad tree over the node positions, reach the UNROUTE log in one cycle
+  task automatic test_cfg_reports();
+    int pairs[$];
+`ifdef CLD_SMALL
+    pairs = '{0, 1, 4, 2, 13, 7};
+`else
+    pairs = '{0, 1, 2, 11, 8, 2, 7, 33, 12, 3};
+`endif
+    resume();
+    for (int i = 0; i < pairs.size(); i += 2) begin
+      report_pair(pairs[i], pairs[i+1]);
+      report_pair(pairs[i+1], pairs[i]);
+    end
+  endtask
+
+  // Two tiles offer a frame for a node under a region in the same tile cycle
+  task automatic report_pair(int issue_first, int issue_second);
+    int node[2];
+    int tile[2];
+    int dead;
+    int low;
+    int polls;
+    logic [8:0] dest;
+    logic [RegWidth-1:0] expected;
+    logic [RegWidth-1:0] data;
+    cld_frame frames[2];
+    node[0] = issue_first;
+    node[1] = issue_second;
+    low = (node[0] < node[1]) ? 0 : 1;
+    dead = 0;
+    while (node_live(CFG, dead)) dead++;
+    dest = 9'((4 << 6) | dead);
+    step($sformatf("nodes %0d and %0d report an unroutable destination in one cycle", node[0],
+                   node[1]));
+    reg_write(RegUnroute, 32'h0);
+    cld_stream_unroute_clear();
+    reg_write(RegIrqStatus, 32'h3);
+    for (int i = 0; i < 2; i++) begin
+      tile[i] = node_tile(CFG, node[i]);
+      txs[tile[i]].gap_pct = 0;
+      frames[i] = make_raw(tile[i], dest, 1);
+    end
+    @(posedge clk_tile);
+    txs[tile[0]].send(frames[0]);
+    txs[tile[1]].send(frames[1]);
+    while (!frames[0].done || !frames[1].done) @(posedge clk_noc);
+
+    // Expect the lower node logged with overflow
+    expected = RegWidth'(node[low] << 2) | (RegWidth'(dest[5:0]) << 8) |
+        (RegWidth'(dest[8:6]) << 14) | 32'h3;
+    data = '0;
+    for (polls = 0; polls < 50 && !data[0]; polls++) reg_read(RegUnroute, data);
+    if (data[16:0] != expected[16:0])
+      report_error("test", $sformatf("UNROUTE %08h, expected %08h", data, expected));
+    reg_check(RegIrqStatus, 32'h2, 32'h2, "IRQ_STATUS");
+    reg_write(RegUnroute, 32'h0);
+    cld_stream_unroute_clear();
+    reg_check(RegUnroute, 32'h0, '1, "UNROUTE");
+    reg_write(RegIrqStatus, 32'h2);
+  endtask
+
+  // APB transfers whose setup cycle is each of the first cycles after the network reset
+  task automatic test_cfg_reset_access();
+    int_queue_t corners;
+    int far_node;
+    int source;
+    int destination;
+    corners = corner_nodes();
+    far_node = corners[corners.size()-1];
+    for (int delay = 0; delay < 10; delay++) begin
+      step($sformatf("network reset, APB setup %0d cycles after its release", delay));
+      network_reset(1'b1);
+      repeat (4) @(posedge clk_noc);
+      network_reset(1'b0);
+      repeat (delay) @(posedge clk_noc);
+      case (delay % 3)
+        0: reg_check(RegCtrl, 32'h1, 32'h1, "CTRL");
+        1: begin
+          reg_write(RegPatience, 32'h7);
+          reg_check(RegPatience, 32'h7, 32'hff, "PATIENCE");
+        end
+        default: begin
+          reg_check(node_reg(far_node, 12'hc00 + 12'(OffsetStreamBucketRate)), 32'd13, 32'hff,
+                    "SBUCKET_RATE");
+        end
+      endcase
+      reg_check(node_reg(far_node, OffsetTable), 32'h0, '1, "TABLE");
+    end
+
+    step("reload the tables and carry frames after the resets");
+    reg_write(RegPatience, 32'h4);
+    bring_up();
+    source = node_tile(CFG, corners[0]);
+    destination = node_tile(CFG, far_node);
+`ifndef CLD_SMALL
+    graph_source.delete();
+    graph_destination.delete();
+    graph_flow(source, destination);
+    build_tables(1'b1);
+    load_tables();
+`endif
+    connect(source, destination, StreamDefaultWindow);
+    resume();
+    for (int k = 0; k < 4; k++) txs[source].send(make_frame(source, destination, 8));
+    wait_delivered();
+  endtask
+
   // Tile reset with packets buffered for the tile and frames half sent and half received
   task automatic test_tile_reset();
     int victim;
@@ -1786,6 +2030,10 @@ module cld_top_stream_tb;
       "bandwidth": test_bandwidth(3000, 8000);
       "flow_pass": test_flow_pass(count);
       "move_window": test_move_window();
+      "cfg_nodes": test_cfg_nodes();
+      "cfg_drain": test_cfg_drain();
+      "cfg_reports": test_cfg_reports();
+      "cfg_reset_access": test_cfg_reset_access();
       "random": begin
         for (int e = 0; e < NumEndpoints; e++) sources.push_back(e);
         plan_random(3, sources, sources, plan_source, plan_destination, plan_window);
