@@ -253,8 +253,8 @@ Configuration tests
 ~~~~~~~~~~~~~~~~~~~
 
 Both builds, ``dv/top`` and ``dv/top_stream`` at 8x8 and ``dv/top_small``
-at 4x4, run four tests of the configuration path from the APB port to every
-node. They are written from the
+and ``dv/top_stream_small`` at 4x4, run four tests of the configuration path
+from the APB port to every node. They are written from the
 register specification and wait on the APB handshake or on STATUS, never on a
 fixed number of cycles, so they hold whatever the number of register stages
 between ``cld_cfg`` and the nodes. The pairs of ``cfg_reports`` come from a
@@ -398,6 +398,31 @@ taken from the default-configuration libraries.
      - passes in 9,328 network cycles
    * - ``cfg_nodes``, ``cfg_drain``, ``cfg_reports``, ``cfg_reset_access``
      - pass in 2,578, 6,931, 1,602 and 8,786 network cycles
+
+.. list-table:: Configuration tests of the stream builds, seed 1
+   :header-rows: 1
+
+   * - Folder
+     - ``cfg_nodes``
+     - ``cfg_drain``
+     - ``cfg_reports``
+     - ``cfg_reset_access``
+   * - ``dv/top_stream_small``
+     - 2,450
+     - 3,315
+     - 1,401
+     - 2,463
+   * - ``dv/top_stream``
+     - 2,800
+     - 4,073
+     - 622
+     - 1,229
+
+The figures are network cycles to PASS. ``cfg_drain`` set DRAIN with up to
+169 flits in the mesh in ``dv/top``, 64 in ``dv/top_small``, 114 in
+``dv/top_stream`` and 65 in ``dv/top_stream_small``. In the stream builds the
+frames of the last two or three rounds had already left the mesh when DRAIN
+was set, so those rounds check only that DRAINED follows.
 
 .. list-table:: Measured results
    :header-rows: 1
