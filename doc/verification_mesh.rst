@@ -290,7 +290,7 @@ Cover points
    * - Every router enters and leaves reset in the same cycle
      - every test of ``dv/mesh``
    * - Contended express output carries an express flit in every cycle
-     - ``router/express_rate_alone``, ``router/express_saturate``
+     - ``router/express_rate_alone``, ``router/express_saturate_split``
    * - Head right behind a tail that waits for credits leaves in the next cycle
      - ``router/tail_then_head``
 
@@ -446,14 +446,19 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
        leave in order. All but ``express_rate_alone`` add best-effort packets
        for the same output on the same inputs, and ``express_rate_classes``
        mixes the two express classes.
-   * - ``express_saturate``, ``express_saturate_one_class``,
-       ``express_two_class_ports``
+   * - ``express_saturate``, ``express_saturate_split``,
+       ``express_saturate_one_class``, ``express_two_class_ports``
      - Single-flit express packets stream at full rate from four inputs into
-       one output, with heads on time and the normal credit loop, and the
+       one output, with the normal credit loop, and the
        output's express flits are counted over 1,000 cycles after 50 cycles
-       of warm-up. With two inputs on VC 2 and two on VC 5
-       (``express_saturate``), the east output must carry an express flit in
-       every cycle. With all four on VC 2 (``express_saturate_one_class``) it
+       of warm-up. ``express_saturate`` queues 400 packets on each of the
+       north, south, west and local inputs and alternates their class, with
+       neighbouring inputs starting on different classes, and its heads from
+       router links carry the testbench's spread of schedule stamps, so they
+       meet at every lateness level.
+       ``express_saturate_split`` keeps two inputs on VC 2 and two on VC 5,
+       with every head on time, as the other two tests do. Both expect an express flit on the east output in every cycle. With
+       all four inputs on VC 2 (``express_saturate_one_class``) the output
        must carry 790 to 800, the rate that four credits allow in a
        five-cycle loop. ``express_two_class_ports`` contends for the local
        output while the north and west inputs also carry express streams to

@@ -1676,7 +1676,7 @@ module cld_router_tb;
   endtask
 
   // Stream single-flit express packets from several inputs into one output and count its rate
-  task automatic test_express_saturate(string plan, int min_rate, int max_rate);
+  task automatic test_express_saturate(string plan, int min_rate, int max_rate, int lateness);
     cld_endpoint_t via[NumPorts];
     int source[$];
     cld_vc_t source_vc[$];
@@ -1689,11 +1689,16 @@ module cld_router_tb;
     plan_routes(via);
     extra_delay_percent = 0;
     send_rate = 1000;
-    due_lateness = 2;
+    due_lateness = lateness;
     warmup = 50;
     window = 1000;
     case (plan)
-      "both_classes": begin
+      "alternating": begin
+        out_port  = PortEast;
+        source    = '{PortNorth, PortSouth, PortWest, PortLocal};
+        source_vc = '{VcReqExpress, VcReqExpress, VcReqExpress, VcReqExpress};
+      end
+      "split_classes": begin
         out_port  = PortEast;
         source    = '{PortNorth, PortWest, PortSouth, PortLocal};
         source_vc = '{VcReqExpress, VcReqExpress, VcRspExpress, VcRspExpress};
@@ -1712,9 +1717,17 @@ module cld_router_tb;
     $display("[%0d] single-flit express streams from %0d inputs into output %0d (%s)", cycle,
              source.size(), out_port, plan);
 
-    // Queue more than the inputs can carry in the run
+    // Queue more than the output can carry in the run
     for (int i = 0; i < warmup + window; i++) begin
-      foreach (source[k]) void'(send_packet(source[k], source_vc[k], via[out_port], 1));
+      foreach (source[k]) begin
+        if (plan != "alternating") void'(send_packet(source[k], source_vc[k], via[out_port], 1));
+
+        // Alternate the class at each input, neighbouring inputs starting apart
+        else if (i < 400)
+          void'(send_packet(
+              source[k], ((i + source[k]) % 2 == 0) ? VcReqExpress : VcRspExpress, via[out_port], 1
+          ));
+      end
 
       // Load the north and west inputs with express streams to other outputs
       if (plan == "two_class_ports") begin
@@ -2846,8 +2859,9 @@ module cld_router_tb;
       "express_saturate": begin
         if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 1000;
         if (!$value$plusargs("max_rate=%d", max_rate)) max_rate = 1000;
-        if (!$value$plusargs("plan=%s", plan)) plan = "both_classes";
-        test_express_saturate(plan, min_rate, max_rate);
+        if (!$value$plusargs("plan=%s", plan)) plan = "alternating";
+        if (!$value$plusargs("lateness=%d", value)) value = 2;
+        test_express_saturate(plan, min_rate, max_rate, value);
       end
       "tail_then_head": test_tail_then_head();
       "express_rate": begin
