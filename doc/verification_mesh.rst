@@ -54,6 +54,12 @@ scoreboard checks every arriving flit:
   that would take it above four;
 - no router reports a route error.
 
+The small build (``dv/mesh``) also binds a probe into every router that
+records the router's reset at each falling clock edge. A concurrent assertion
+in the harness then checks at every rising edge that the live routers are
+either all in reset or all out of it, because the express schedule assumes
+that every router leaves reset in the same cycle.
+
 At the end of a test the harness sets drain and expects every live router to
 report idle within 500 cycles. Then every packet must have arrived. A run
 fails when no packet has arrived for 4,000 cycles while some are outstanding,
@@ -281,6 +287,12 @@ Cover points
      - every test
    * - Idle reported after traffic with drain set
      - every test
+   * - Every router enters and leaves reset in the same cycle
+     - every test of ``dv/mesh``
+   * - Contended express output carries an express flit in every cycle
+     - ``router/express_rate_alone``, ``router/express_saturate_split``
+   * - Head right behind a tail that waits for credits leaves in the next cycle
+     - ``router/tail_then_head``
 
 Running
 -------
@@ -422,6 +434,43 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
      - Every input is kept backlogged with best-effort packets while two
        express flits to different outputs enter every four cycles. Every
        express head must take exactly three cycles.
+   * - ``express_rate_alone``, ``express_rate``, ``express_rate_on_time``,
+       ``express_rate_classes``
+     - Express packets of one to four flits queue at once on the west, north
+       and south inputs, all for the east output, in one round on VC 2 and one
+       on VC 5. The testbench returns each credit in the cycle after its flit,
+       so credits never hold the output back. The heads are 120 cycles late,
+       or on time when they arrive (``express_rate_on_time``). While two or
+       more inputs still hold express flits, the east link must carry an
+       express flit in every cycle, and the packets of every input VC must
+       leave in order. All but ``express_rate_alone`` add best-effort packets
+       for the same output on the same inputs, and ``express_rate_classes``
+       mixes the two express classes.
+   * - ``express_saturate``, ``express_saturate_split``,
+       ``express_saturate_one_class``, ``express_two_class_ports``
+     - Single-flit express packets stream at full rate from four inputs into
+       one output, with the normal credit loop, and the
+       output's express flits are counted over 1,000 cycles after 50 cycles
+       of warm-up. ``express_saturate`` queues 400 packets on each of the
+       north, south, west and local inputs and alternates their class, with
+       neighbouring inputs starting on different classes, and its heads from
+       router links carry the testbench's spread of schedule stamps, so they
+       meet at every lateness level.
+       ``express_saturate_split`` keeps two inputs on VC 2 and two on VC 5,
+       with every head on time, as the other two tests do. Both expect an express flit on the east output in every cycle. With
+       all four inputs on VC 2 (``express_saturate_one_class``) the output
+       must carry 790 to 800, the rate that four credits allow in a
+       five-cycle loop. ``express_two_class_ports`` contends for the local
+       output while the north and west inputs also carry express streams to
+       the east and north outputs, and it expects an express flit on the
+       local output in every cycle.
+   * - ``tail_then_head``
+     - A five-flit packet and a packet right behind it wait on the escape VC
+       of the west input after four flits have left on the four east
+       credits. The credits are then freed one per cycle, starting one to
+       four cycles later. Each flit must leave three cycles after its credit
+       is driven or one cycle after the flit before it, whichever is later,
+       so the second head leaves in the cycle after the tail.
    * - ``reset_traffic``, ``reset_traffic_access_point``
      - Reset in the middle of traffic, in half the rounds with outputs held
        so that buffers are full. Flits on every VC reach the router in the

@@ -5,6 +5,8 @@ package cld_tb_pkg;
 
   `include "cld_mem_dpi.svh"
 
+  import "DPI-C" function void cld_coverage_save();
+
   localparam int unsigned TileBusBytes = TileDataWidth / 8;
   localparam int unsigned RegionBusBytes = RegionDataWidth / 8;
   localparam int unsigned NumIds = 1 << TileIdWidth;
@@ -12,6 +14,11 @@ package cld_tb_pkg;
 
   int total_errors;
   bit trace;
+
+  // Mesh edge counts of the flit monitor, and a flag it sets while a flit is in the mesh
+  longint mesh_flits_in;
+  longint mesh_flits_out;
+  bit mesh_busy;
 
   function automatic void report_error(string who, string message);
     total_errors++;
