@@ -158,6 +158,8 @@ module cld_targ_inject
   logic [NumLanes-1:0] lane_tail;
   logic [NumLanes-1:0][FlitWidth-1:0] lane_payload;
   logic [NumLanes-1:0] lane_go;
+  logic express_go;
+  logic best_effort_go;
   logic send_lane;
   logic send;
   flit_t inj_flit_q;
@@ -261,8 +263,11 @@ module cld_targ_inject
   end
 
   // Send express first, then best effort
-  assign lane_go[1] = lane_has_flit[1] && (credit_q[1] != '0);
-  assign lane_go[0] = !lane_go[1] && lane_has_flit[0] && (credit_q[0] != '0);
+  // Keep the two grants in separate signals, because a vector that feeds its own bits is a
+  // combinational loop to Verilator.
+  assign express_go = lane_has_flit[1] && (credit_q[1] != '0);
+  assign best_effort_go = !express_go && lane_has_flit[0] && (credit_q[0] != '0);
+  assign lane_go = {express_go, best_effort_go};
   assign send = |lane_go;
   assign send_lane = lane_go[1];
 
