@@ -39,6 +39,15 @@ if [ "${USE_CCACHE:-1}" = 1 ] && command -v ccache >/dev/null 2>&1; then
   make_flags+=" OBJCACHE=ccache"
 fi
 
+# Set cpu_seconds to the processor time, user plus system, that the finished
+# children of this shell have taken. The builtin reports only on the shell it
+# runs in, so it must not run in a command substitution.
+children_cpu() {
+  times >"$1"
+  cpu_seconds=$(awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
+                     END { printf "%.0f", total }' "$1")
+}
+
 # Tell whether a bench collects line and branch coverage
 covered() {
   [ "$coverage" = 1 ] && grep -qx "$1" <(sed -e 's/#.*//' -e 's/[[:space:]]//g' dv/coverage/benches.txt)
@@ -120,7 +129,8 @@ build_library() {
       exit 1
     fi
     echo "$run_id $with_coverage" >"$dir/stamp"
-    echo "[library] $module ($config) built in $((SECONDS - start)) s"
+    children_cpu "$dir/times"
+    echo "[library] $module ($config) built in $((SECONDS - start)) s, $cpu_seconds s of processor time"
   ) 9>"$dir/lock"
 }
 
@@ -190,8 +200,9 @@ build_tb() {
     return 1
   fi
   keep_unchanged "$dir"
-  echo "[build] $tb verilated in $((SECONDS - verilate_start)) s," \
-    "$(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
+  children_cpu "$dir/times"
+  echo "[build] $tb verilated in $((SECONDS - verilate_start)) s ($cpu_seconds s of processor time" \
+    "since the bench started), $(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
   local file name
 
   # Compile the files that hold a long initial process at -O0. Such a process
@@ -221,8 +232,9 @@ build_tb() {
     tail -n 30 "$dir/build.log"
     return 1
   fi
+  children_cpu "$dir/times"
   echo "[build] $tb built at $opt_level, $(grep -c 'OPT_FAST' "$dir/stimulus.mk") stimulus files at -O0," \
-    "in $((SECONDS - start)) s"
+    "in $((SECONDS - start)) s, $cpu_seconds s of processor time"
 }
 
 # Run one line of a test list and record its outcome in the bench's tally
@@ -263,7 +275,9 @@ run_bench() {
     for ((i = 0; i < count; i++)); do echo "failed $tb (build)" >>"$tally"; done
     return
   fi
-  local tests_start=$SECONDS
+  local tests_start=$SECONDS build_cpu
+  children_cpu "$build_root/$tb/times"
+  build_cpu=$cpu_seconds
   while read -r first rest; do
     case "$first" in
       ''|'#'*) continue ;;
@@ -274,7 +288,9 @@ run_bench() {
     # shellcheck disable=SC2086
     run_test "$tb" "$expect" "$name" $args
   done <"$list"
-  echo "[done] $tb: $(wc -l <"$tally") tests ran in $((SECONDS - tests_start)) s"
+  children_cpu "$build_root/$tb/times"
+  echo "[done] $tb: $(wc -l <"$tally") tests ran in $((SECONDS - tests_start)) s," \
+    "$((cpu_seconds - build_cpu)) s of processor time"
 }
 
 # Build the libraries of the listed benches first, several at once, so that
