@@ -23,12 +23,14 @@ MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang; the top module is the file stem
+# Lint every shipped build with Verilator and slang; the top module is the file stem.
+# Verilator runs without its data-flow optimizer, which takes about a third of the
+# lint time and would clear a loop through a vector's own bits without a warning.
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	@echo "[lint] verilator -Wall rtl/$*.f"
-	@start=$$SECONDS; verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
+	@echo "[lint] verilator -Wall -fno-dfg rtl/$*.f"
+	@start=$$SECONDS; verilator --lint-only -Wall -fno-dfg rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
 	  echo "[lint] verilator $* clean in $$((SECONDS - start)) s"
 	@echo "[lint] slang rtl/$*.f"
 	@start=$$SECONDS; slang --quiet -f rtl/$*.f --top $* && \
