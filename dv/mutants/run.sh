@@ -8,10 +8,22 @@ main_build=$(realpath -m "${BUILD_ROOT:-build}")
 root="$main_build/mutants"
 parallel=${MUTANT_PARALLEL:-4}
 
+# Set cpu_seconds to the processor time, user plus system, of the finished
+# children of this shell. The builtin describes only the shell it runs in, so
+# it must not run in a pipe or command substitution.
+children_cpu() {
+  local file
+  file=$(mktemp)
+  times >"$file"
+  cpu_seconds=$(awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
+                     END { printf "%.0f", total }' "$file")
+  rm -f "$file"
+}
+
 # Run one row; print one result line
 run_row() {
   local id=$1 file=$2 line=$3 op=$4 old=$5 new=$6 test=$7 waiver=${9:-}
-  local work="$root/$id" tb=${test%%/*} name=${test#*/} output
+  local work="$root/$id" tb=${test%%/*} name=${test#*/} output start=$SECONDS took
   if [ -n "${MUTANT_ONLY:-}" ] && ! grep -qw "$id" <<<"$MUTANT_ONLY"; then
     return
   fi
@@ -39,27 +51,33 @@ run_row() {
 
   # Run the named test on the copy
   output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS="${JOBS:-2}" dv/run_suite.sh "$tb" 2>&1)
+  children_cpu
+  took="$((SECONDS - start)) s, $cpu_seconds s of processor time"
   if grep -q "build failed" <<<"$output"; then
-    echo "[BROKEN] $id: mutant does not build"
+    echo "[BROKEN] $id: mutant does not build ($took)"
   elif grep -q "^\[TIMEOUT\]" <<<"$output"; then
-    echo "[BROKEN] $id: wall-clock time-out, not a kill"
+    echo "[BROKEN] $id: wall-clock time-out, not a kill ($took)"
   elif grep -q "^0 passed, 0 failed" <<<"$output"; then
     echo "[BROKEN] $id: test $test not found"
   elif grep -q "^0 passed, [1-9]" <<<"$output"; then
-    echo "[killed] $id $op $file:$line by $test"
+    echo "[killed] $id $op $file:$line by $test ($took)"
   elif [ -n "$waiver" ]; then
-    echo "[waived] $id $op $file:$line survives: $waiver"
+    echo "[waived] $id $op $file:$line survives: $waiver ($took)"
   else
-    echo "[SURVIVED] $id $op $file:$line against $test"
+    echo "[SURVIVED] $id $op $file:$line against $test ($took)"
   fi
   rm -rf "$work"
 }
-export -f run_row
+export -f run_row children_cpu
 export root main_build enabled MUTANT_ONLY
 
 mkdir -p "$root"
-results=$(tail -n +2 "$table" | tr '\n' '\0' |
-  xargs -0 -P "$parallel" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<<"$1"; run_row "${row[@]}"' _ {})
+# Print each result as its row ends, then all of them by outcome
+tail -n +2 "$table" | tr '\n' '\0' |
+  xargs -0 -P "$parallel" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<<"$1"; run_row "${row[@]}"' _ {} |
+  tee "$root/results.txt"
+results=$(cat "$root/results.txt")
+echo "[mutants] results"
 echo "$results" | sort
 killed=$(grep -c '^\[killed\]' <<<"$results")
 waived=$(grep -c '^\[waived\]' <<<"$results")
