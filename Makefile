@@ -13,8 +13,9 @@ BUILDS ?= $(sort $(patsubst rtl/%.f,%,$(wildcard rtl/cld_noc_*.f)))
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # Start the network-level testbenches first, largest first, so that the
-# unit testbenches fill the cores at the end of the run
-LARGE_BENCHES = top_stream top mesh_default top_stream_small top_small mesh
+# unit testbenches fill the cores at the end of the run. The 8x8 mesh bench
+# leads, because its zero-load test is the longest single test.
+LARGE_BENCHES = mesh_default top_stream top_stream_small top top_small mesh
 ALL_BENCHES = $(sort $(patsubst dv/%/tests.txt,%,$(wildcard dv/*/tests.txt)))
 TESTBENCHES ?= $(filter $(ALL_BENCHES),$(LARGE_BENCHES)) $(filter-out $(LARGE_BENCHES),$(ALL_BENCHES))
 MEASURE_BENCHES ?= $(sort $(patsubst dv/%/measure.txt,%,$(wildcard dv/*/measure.txt)))

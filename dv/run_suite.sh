@@ -270,14 +270,18 @@ run_bench() {
   rm -rf "$build_root/$tb/coverage/$list_stem"
   mkdir -p "$build_root/$tb/coverage/$list_stem"
   if ! build_tb "$tb"; then
+    give_slot
     count=$(grep -cvE '^\s*(#|$)' "$list")
     echo "[FAIL] $tb: build failed, $count tests not run"
     for ((i = 0; i < count; i++)); do echo "failed $tb (build)" >>"$tally"; done
     return
   fi
+  give_slot
   local tests_start=$SECONDS build_cpu
   children_cpu "$build_root/$tb/times"
   build_cpu=$cpu_seconds
+
+  # Start each test in the next free slot, in list order
   while read -r first rest; do
     case "$first" in
       ''|'#'*) continue ;;
@@ -285,9 +289,11 @@ run_bench() {
       *) name=$first; args=$rest; expect=pass ;;
     esac
     [ -z "${TEST_ONLY:-}" ] || [ "$name" = "$TEST_ONLY" ] || continue
+    take_slot
     # shellcheck disable=SC2086
-    run_test "$tb" "$expect" "$name" $args
+    { run_test "$tb" "$expect" "$name" $args; give_slot; } &
   done <"$list"
+  wait
   children_cpu "$build_root/$tb/times"
   echo "[done] $tb: $(wc -l <"$tally") tests ran in $((SECONDS - tests_start)) s," \
     "$((cpu_seconds - build_cpu)) s of processor time"
@@ -320,17 +326,29 @@ prebuild_libraries() {
   [ "$wanted" = " " ] || echo "[library] all libraries built in $((SECONDS - start)) s"
 }
 
-# Run the benches in the order given, several at once; each prints its
-# progress as it goes
+# Share the slots of a run between the builds and the single tests of every
+# bench through a pipe that holds one line per free slot. The tests of a long
+# bench then spread over the slots that the other benches leave free, instead
+# of running one after another at the end of the run.
+take_slot() { read -r -u 7 _; }
+give_slot() { echo >&7; }
+
+# Start the benches in the order given, each in a slot of its own for its
+# build; each prints its progress as it goes
 parallel_benches=${PARALLEL_BUILDS:-4}
 prebuild_libraries "$@"
+slot_pipe=$(mktemp -u)
+mkfifo "$slot_pipe"
+exec 7<>"$slot_pipe"
+rm -f "$slot_pipe"
+for ((i = 0; i < parallel_benches; i++)); do give_slot; done
 for tb in "$@"; do
   if [ ! -f "dv/$tb/$list_name" ]; then
     echo "[FAIL] $tb: no dv/$tb/$list_name"
     echo "failed $tb" >"$build_root/$tb$tally_suffix"
     continue
   fi
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel_benches" ]; do wait -n; done
+  take_slot
   run_bench "$tb" &
 done
 wait
