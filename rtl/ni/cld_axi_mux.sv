@@ -64,17 +64,6 @@ module cld_axi_mux
     return grant;
   endfunction
 
-  function automatic sel_t encode(input logic [NUM_INPUTS-1:0] onehot);
-    sel_t index;
-    index = '0;
-    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
-      if (onehot[i]) begin
-        index = sel_t'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Add the input index above the target id
   function automatic cld_region_ax_t tag_id(input cld_region_ax_t ax, input sel_t index);
     cld_region_ax_t result;
@@ -110,7 +99,7 @@ module cld_axi_mux
   end
 
   assign ar_grant = pick(ar_request, ar_qos, ar_last_q);
-  assign ar_sel = encode(ar_grant);
+  assign ar_sel = sel_t'(onehot_index(64'(ar_grant)));
   assign ar_push = |ar_grant;
   assign ar_in = tag_id(in_req_i[ar_sel].ar, ar_sel);
 
@@ -162,7 +151,7 @@ module cld_axi_mux
   end
 
   assign aw_grant = pick(aw_request, aw_qos, aw_last_q);
-  assign aw_sel = encode(aw_grant);
+  assign aw_sel = sel_t'(onehot_index(64'(aw_grant)));
   assign aw_push = (|aw_grant) && order_push_ready;
   assign aw_accept = aw_push && aw_push_ready;
   assign aw_in = tag_id(in_req_i[aw_sel].aw, aw_sel);

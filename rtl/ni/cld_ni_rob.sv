@@ -477,12 +477,7 @@ module cld_ni_rob
       .update_i(b_load)
   );
 
-  always_comb begin
-    b_load_id = '0;
-    for (int id = 0; id < Ids; id++) begin
-      b_load_id = b_load_id | (wr_grant[id] ? id_t'(id) : '0);
-    end
-  end
+  assign b_load_id = id_t'(onehot_index(64'(wr_grant)));
 
   assign b_load_entry = wr_head[b_load_id];
   assign b_take = !b_valid_q || b_ready_i || flush_i;

@@ -161,12 +161,7 @@ module cld_ni_rob_read
       .update_i(load)
   );
 
-  always_comb begin
-    load_id = '0;
-    for (int id = 0; id < Ids; id++) begin
-      load_id = load_id | (rd_grant[id] ? id_t'(id) : '0);
-    end
-  end
+  assign load_id = id_t'(onehot_index(64'(rd_grant)));
 
   assign load_slot = head_slot_i[load_id];
   assign load_allowed = !cur_valid_q || cur_finish;

@@ -382,12 +382,7 @@ module cld_ni_stream_tx
         end
       end
     end
-    pick_buf = '0;
-    for (int b = Buffers - 1; b >= 0; b--) begin
-      if (buf_first[b]) begin
-        pick_buf = buffer_t'(b);
-      end
-    end
+    pick_buf = buffer_t'(onehot_index(64'(buf_first)));
   end
 
   assign send_buf = active_q ? send_buf_q : pick_buf;

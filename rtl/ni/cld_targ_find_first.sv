@@ -12,6 +12,11 @@ module cld_targ_find_first #(
   logic [WIDTH-1:0] prefix;
   logic [WIDTH-1:0] onehot;
 
+  // Check parameters
+  if (WIDTH > 64) begin : gen_width_check
+    $error("cld_targ_find_first encodes at most 64 bits");
+  end
+
   // Build the prefix OR in log2(WIDTH) steps
   // A loop that keeps the last set bit would synthesize as a chain of WIDTH muxes.
   always_comb begin
@@ -22,14 +27,8 @@ module cld_targ_find_first #(
   end
 
   // Keep the lowest set bit and encode it
-  assign onehot = bits_i & ~(prefix << 1);
-
-  always_comb begin
-    index_o = '0;
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      index_o = index_o | (onehot[i] ? IndexWidth'(i) : '0);
-    end
-  end
+  assign onehot  = bits_i & ~(prefix << 1);
+  assign index_o = IndexWidth'(cld_pkg::onehot_index(64'(onehot)));
 
   assign found_o = prefix[WIDTH-1];
 
