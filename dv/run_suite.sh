@@ -39,6 +39,15 @@ if [ "${USE_CCACHE:-1}" = 1 ] && command -v ccache >/dev/null 2>&1; then
   make_flags+=" OBJCACHE=ccache"
 fi
 
+# Set cpu_seconds to the processor time, user plus system, that the finished
+# children of this shell have taken. The builtin reports only on the shell it
+# runs in, so it must not run in a command substitution.
+children_cpu() {
+  times >"$1"
+  cpu_seconds=$(awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
+                     END { printf "%.0f", total }' "$1")
+}
+
 # Tell whether a bench collects line and branch coverage
 covered() {
   [ "$coverage" = 1 ] && grep -qx "$1" <(sed -e 's/#.*//' -e 's/[[:space:]]//g' dv/coverage/benches.txt)
@@ -120,7 +129,8 @@ build_library() {
       exit 1
     fi
     echo "$run_id $with_coverage" >"$dir/stamp"
-    echo "[library] $module ($config) built in $((SECONDS - start)) s"
+    children_cpu "$dir/times"
+    echo "[library] $module ($config) built in $((SECONDS - start)) s, $cpu_seconds s of processor time"
   ) 9>"$dir/lock"
 }
 
@@ -190,8 +200,9 @@ build_tb() {
     return 1
   fi
   keep_unchanged "$dir"
-  echo "[build] $tb verilated in $((SECONDS - verilate_start)) s," \
-    "$(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
+  children_cpu "$dir/times"
+  echo "[build] $tb verilated in $((SECONDS - verilate_start)) s ($cpu_seconds s of processor time" \
+    "since the bench started), $(grep -o 'into [0-9.]* MB in [0-9]* C++ files' "$dir/build.log")"
   local file name
 
   # Compile the files that hold a long initial process at -O0. Such a process
@@ -221,8 +232,9 @@ build_tb() {
     tail -n 30 "$dir/build.log"
     return 1
   fi
+  children_cpu "$dir/times"
   echo "[build] $tb built at $opt_level, $(grep -c 'OPT_FAST' "$dir/stimulus.mk") stimulus files at -O0," \
-    "in $((SECONDS - start)) s"
+    "in $((SECONDS - start)) s, $cpu_seconds s of processor time"
 }
 
 # Run one line of a test list and record its outcome in the bench's tally
@@ -258,12 +270,18 @@ run_bench() {
   rm -rf "$build_root/$tb/coverage/$list_stem"
   mkdir -p "$build_root/$tb/coverage/$list_stem"
   if ! build_tb "$tb"; then
+    give_slot
     count=$(grep -cvE '^\s*(#|$)' "$list")
     echo "[FAIL] $tb: build failed, $count tests not run"
     for ((i = 0; i < count; i++)); do echo "failed $tb (build)" >>"$tally"; done
     return
   fi
-  local tests_start=$SECONDS
+  give_slot
+  local tests_start=$SECONDS build_cpu
+  children_cpu "$build_root/$tb/times"
+  build_cpu=$cpu_seconds
+
+  # Start each test in the next free slot, in list order
   while read -r first rest; do
     case "$first" in
       ''|'#'*) continue ;;
@@ -271,10 +289,14 @@ run_bench() {
       *) name=$first; args=$rest; expect=pass ;;
     esac
     [ -z "${TEST_ONLY:-}" ] || [ "$name" = "$TEST_ONLY" ] || continue
+    take_slot
     # shellcheck disable=SC2086
-    run_test "$tb" "$expect" "$name" $args
+    { run_test "$tb" "$expect" "$name" $args; give_slot; } &
   done <"$list"
-  echo "[done] $tb: $(wc -l <"$tally") tests ran in $((SECONDS - tests_start)) s"
+  wait
+  children_cpu "$build_root/$tb/times"
+  echo "[done] $tb: $(wc -l <"$tally") tests ran in $((SECONDS - tests_start)) s," \
+    "$((cpu_seconds - build_cpu)) s of processor time"
 }
 
 # Build the libraries of the listed benches first, several at once, so that
@@ -304,17 +326,29 @@ prebuild_libraries() {
   [ "$wanted" = " " ] || echo "[library] all libraries built in $((SECONDS - start)) s"
 }
 
-# Run the benches in the order given, several at once; each prints its
-# progress as it goes
+# Share the slots of a run between the builds and the single tests of every
+# bench through a pipe that holds one line per free slot. The tests of a long
+# bench then spread over the slots that the other benches leave free, instead
+# of running one after another at the end of the run.
+take_slot() { read -r -u 7 _; }
+give_slot() { echo >&7; }
+
+# Start the benches in the order given, each in a slot of its own for its
+# build; each prints its progress as it goes
 parallel_benches=${PARALLEL_BUILDS:-4}
 prebuild_libraries "$@"
+slot_pipe=$(mktemp -u)
+mkfifo "$slot_pipe"
+exec 7<>"$slot_pipe"
+rm -f "$slot_pipe"
+for ((i = 0; i < parallel_benches; i++)); do give_slot; done
 for tb in "$@"; do
   if [ ! -f "dv/$tb/$list_name" ]; then
     echo "[FAIL] $tb: no dv/$tb/$list_name"
     echo "failed $tb" >"$build_root/$tb$tally_suffix"
     continue
   fi
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel_benches" ]; do wait -n; done
+  take_slot
   run_bench "$tb" &
 done
 wait
