@@ -131,18 +131,67 @@ path. Of the allowed moves, the one that leaves the least load on its first
 link wins, with shorter routes preferred. The builder repeats this until the
 busiest link can no longer be relieved. Every step is deterministic.
 
+Traffic demand
+~~~~~~~~~~~~~~
+
+The builder weighs routes by the traffic of the communication graph. The
+all-to-all graph stands for uniform traffic among tiles, which is the
+traffic of the saturation measurement, and gives every pair of tile routers
+one unit. In an application-specific graph every source endpoint offers the
+same load, split evenly over its flows, so a tile with one flow puts all its
+load on it. Both classes are added because they share the links. A link load
+is given in flits per cycle per flit/node/cycle offered by each source.
+
+The escape routes of an application-specific graph are refined twice, first
+on one unit per router pair as above and then on the demand of the graph.
+For the all-to-all graph the two are the same and the second pass is skipped.
+
 Adaptive masks and closure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With adaptive tables a router on a shortest path of some flow to a destination
-allows every port to a live neighbour that is one hop closer, measured around
-the regions. With escape-only tables every mask is empty. For each class and
-destination the builder follows the adaptive masks and escape ports from every
-source of that class, and gives every router it reaches a valid entry for the
-class. A mask port is then kept only if the neighbour has a valid entry for
-every class that is valid at the router. The destination router's own entry is
-valid with the local port as its escape port, because the router uses the
-header's destination port there.
+starts with every port to a live neighbour that is one hop closer, measured
+around the regions. With escape-only tables every mask is empty. For each
+class and destination the builder follows the adaptive masks and escape ports
+from every source of that class, and gives every router it reaches a valid
+entry for the class. A mask port is then kept only if the neighbour has a
+valid entry for every class that is valid at the router. The destination
+router's own entry is valid with the local port as its escape port, because
+the router uses the header's destination port there.
+
+The builder then balances the masks on the demand. It predicts the load of
+every link with each router splitting its traffic for a destination evenly
+over the ports of its mask, and removes mask ports one at a time. Each step
+takes the removal that best lowers the busiest link, then the number of
+links at that load, then the sum of the squared link loads, and the builder
+stops when no removal lowers any of them. A mask always keeps at least one
+port, so every route stays minimal and every destination stays reachable
+adaptively. The closure is taken again afterwards, and because masks only
+lose ports, no mask port loses its neighbour's entry. Only ports that carry
+demand are removed, so an application-specific graph keeps the full masks
+where its flows do not go.
+
+Link-load prediction
+~~~~~~~~~~~~~~~~~~~~
+
+For the loaded tables the model predicts the load of every link under two
+selection rules, with no adaptive packet falling back to escape:
+
+- lowest port, where a router sends all its traffic for a destination on the
+  lowest-numbered port of the mask (north, east, south, west), which is what
+  a credit tie on router links gave before the tie rule of the router was
+  changed;
+- even split, where a router divides its traffic for a destination evenly
+  over the ports of its mask.
+
+A router with an empty mask hands the traffic to its escape route, so with
+escape-only tables both rules give the escape load. The report gives, for
+each rule, the busiest link and the throughput bound it implies (the inverse
+of its load), the same before the masks were balanced, and the six busiest
+links with the part of each that rides escape VCs. It also gives the busiest
+escape link when every packet follows its escape route from the source, which
+bounds the escape-only throughput. Every test prints the report before the
+tables are loaded.
 
 Checks and figures of merit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,10 +213,9 @@ Routing Algorithms for Mesh Topology NoC Systems with Regions", section 4.1. It
 is the share of shortest paths between the ends of each flow that the tables
 admit, averaged over the flows. A path is admitted if it follows adaptive
 ports and then, at most once, switches to the escape route for the rest of
-the way. The model also reports the escape load of every link for uniform
-traffic among tiles, in flits per cycle per flit/node/cycle offered, and the
-load of the busiest link on each horizontal cut. The inverse of the busiest
-load bounds the escape-only throughput.
+the way. The report gives it before and after the masks are balanced. It
+also gives the escape load of the busiest link on each horizontal cut and
+every link within a tenth of the busiest escape load.
 
 Tests
 -----

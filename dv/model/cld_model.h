@@ -20,6 +20,9 @@ extern "C" {
 /* Router ports, as in cld_pkg */
 enum { CLD_NORTH = 0, CLD_EAST = 1, CLD_SOUTH = 2, CLD_WEST = 3, CLD_LOCAL = 4 };
 
+/* Adaptive port selection rules of the load prediction */
+enum { CLD_SELECT_LOWEST = 0, CLD_SELECT_EVEN = 1, CLD_NUM_SELECT_RULES = 2 };
+
 /* Message classes */
 enum { CLD_CLASS_REQ = 0, CLD_CLASS_RSP = 1, CLD_NUM_CLASSES = 2 };
 
@@ -85,6 +88,7 @@ int cld_model_graph_add(int src_node, int src_port, int dst_node, int dst_port, 
 int cld_model_graph_all_to_all(void);
 int cld_model_graph_load(const char *path);
 int cld_model_graph_size(void);
+int cld_model_graph_uniform(void);
 const cld_flow_t *cld_model_graph_flow(int index);
 int cld_model_flow_source(int index);
 int cld_model_flow_destination(int index);
@@ -110,6 +114,11 @@ double cld_model_adaptiveness(void);
 double cld_model_link_load(int node, int dir);
 double cld_model_max_link_load(void);
 double cld_model_escape_saturation(void);
+double cld_model_predicted_load(int rule, int node, int dir);
+double cld_model_predicted_escape_load(int rule, int node, int dir);
+double cld_model_predicted_peak(int rule);
+double cld_model_predicted_bound(int rule);
+int cld_model_balance_removed(void);
 void cld_model_report(void);
 
 /* Internal to the model */

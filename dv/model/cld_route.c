@@ -19,6 +19,14 @@ static int mask[CLD_MAX_NODES][CLD_MAX_NODES];
 static unsigned char valid[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_MAX_NODES];
 static int dropped;
 static double pair_load[CLD_MAX_NODES][CLD_NUM_DIRS];
+static double demand[CLD_MAX_NODES][CLD_MAX_NODES];
+static int balance_removed;
+static double adaptiveness_before;
+static double peak_before[CLD_NUM_SELECT_RULES];
+static double predicted[CLD_NUM_SELECT_RULES][CLD_MAX_NODES][CLD_NUM_DIRS];
+static double predicted_escape[CLD_NUM_SELECT_RULES][CLD_MAX_NODES][CLD_NUM_DIRS];
+
+static double adaptiveness(void);
 
 void cld_route_invalidate(void) { built = 0; }
 
@@ -293,16 +301,20 @@ static int build_greedy(double previous[][CLD_NUM_DIRS], long *hops) {
   return 1;
 }
 
-/* Count uniform tile pairs on every link of the current escape routes */
-static double measure_load(void) {
+/*
+ * Count the traffic on every link of the current escape routes, either one
+ * unit per router pair or the demand of the communication graph
+ */
+static double measure_load_weighted(int use_demand) {
   double worst = 0;
   memset(pair_load, 0, sizeof pair_load);
   for (int s = 0; s < nodes(); s++) {
     for (int dest = 0; dest < nodes(); dest++) {
       int hop = s;
-      if (!cld_model_node_live(s) || !cld_model_node_live(dest)) continue;
+      double weight = use_demand ? demand[s][dest] : 1.0;
+      if (!cld_model_node_live(s) || !cld_model_node_live(dest) || weight == 0) continue;
       for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
-        pair_load[hop][escape[hop][dest]] += 1;
+        pair_load[hop][escape[hop][dest]] += weight;
         hop = live_neighbour(hop, escape[hop][dest]);
       }
     }
@@ -312,6 +324,8 @@ static double measure_load(void) {
       if (pair_load[n][d] > worst) worst = pair_load[n][d];
   return worst;
 }
+
+static double measure_load(void) { return measure_load_weighted(0); }
 
 /*
  * Grow the routes again with extra turns and keep the lightest pass. Returns 1
@@ -351,7 +365,8 @@ static int rebalance(double limit) {
  * link and moves one router's route towards one destination off it, where the
  * new route is no longer than the old one or at most REFINE_SLACK hops longer
  * than the shortest, every link on it stays below the old peak, and the
- * dependency graph over all router pairs stays acyclic.
+ * dependency graph over all router pairs stays acyclic. Loads count one unit
+ * per router pair, or the demand of the communication graph.
  */
 #define REFINE_SLACK 2
 #define REFINE_STEPS 4000
@@ -404,11 +419,11 @@ static void move_dependencies(int n, int dest, int port, int sign) {
   if (m != dest) dependency_count[channel(n, port)][channel(m, escape[m][dest])] += sign;
 }
 
-static int refine_routes(void) {
+static int refine_routes(int use_demand) {
   int moves = 0;
   count_dependencies();
   for (int step = 0; step < REFINE_STEPS; step++) {
-    double peak = measure_load();
+    double peak = measure_load_weighted(use_demand);
     int peak_node = -1, peak_dir = -1;
     int best_n = -1, best_dest = -1, best_port = -1;
     double best_value = 0;
@@ -429,7 +444,7 @@ static int refine_routes(void) {
         int hop = s;
         if (!cld_model_node_live(s)) continue;
         for (int k = 0; k < nodes() && hop != dest; k++) {
-          through[hop] += 1;
+          through[hop] += use_demand ? demand[s][dest] : 1.0;
           hop = live_neighbour(hop, escape[hop][dest]);
         }
       }
@@ -506,8 +521,308 @@ static int refine_routes(void) {
     }
     moves++;
   }
-  measure_load();
+  measure_load_weighted(use_demand);
   return moves;
+}
+
+/*
+ * Demand between routers, in the units of the escape pair count. The
+ * all-to-all graph stands for uniform traffic among tiles, one unit per tile
+ * pair. Otherwise every source endpoint offers the same load, split evenly
+ * over its flows, and both classes add up because they share the links.
+ */
+static void compute_demand(void) {
+  static int source_flows[CLD_MAX_ENDPOINTS];
+  int flows = cld_model_graph_size();
+  int tiles = cld_model_num_tiles();
+  memset(demand, 0, sizeof demand);
+  if (cld_model_graph_uniform()) {
+    for (int s = 0; s < tiles; s++)
+      for (int d = 0; d < tiles; d++)
+        if (s != d) demand[cld_model_tile_node(s)][cld_model_tile_node(d)] = 1.0;
+    return;
+  }
+  memset(source_flows, 0, sizeof source_flows);
+  for (int f = 0; f < flows; f++) source_flows[cld_model_flow_source(f)]++;
+  for (int f = 0; f < flows; f++) {
+    const cld_flow_t *flow = cld_model_graph_flow(f);
+    if (flow->src_node == flow->dst_node) continue;
+    demand[flow->src_node][flow->dst_node] +=
+        (double)(tiles - 1) / source_flows[cld_model_flow_source(f)];
+  }
+}
+
+static int port_count(int ports) {
+  int count = 0;
+  for (int d = 0; d < CLD_NUM_DIRS; d++) count += ports >> d & 1;
+  return count;
+}
+
+/*
+ * Predict the load of every link when adaptive packets never fall back and
+ * take either the lowest-numbered permitted port or an even share of every
+ * permitted port. A router with an empty mask hands its traffic to escape.
+ */
+static void predict(int rule) {
+  double arriving[CLD_MAX_NODES];
+  double fallen[CLD_MAX_NODES];
+  memset(predicted[rule], 0, sizeof predicted[rule]);
+  memset(predicted_escape[rule], 0, sizeof predicted_escape[rule]);
+  for (int dest = 0; dest < nodes(); dest++) {
+    if (!cld_model_node_live(dest)) continue;
+    for (int n = 0; n < nodes(); n++) {
+      arriving[n] = demand[n][dest];
+      fallen[n] = 0;
+    }
+
+    /* Spread adaptive traffic, farthest routers first */
+    for (int length = 2 * CLD_MAX_NODES - 1; length > 0; length--) {
+      for (int n = 0; n < nodes(); n++) {
+        int ports, count;
+        if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
+        if (arriving[n] == 0) continue;
+        ports = mask[n][dest];
+        if (rule == CLD_SELECT_LOWEST) ports &= -ports;
+        count = port_count(ports);
+        if (count == 0) {
+          fallen[n] += arriving[n];
+          continue;
+        }
+        for (int d = 0; d < CLD_NUM_DIRS; d++) {
+          if (!(ports >> d & 1)) continue;
+          predicted[rule][n][d] += arriving[n] / count;
+          arriving[live_neighbour(n, d)] += arriving[n] / count;
+        }
+      }
+    }
+
+    /* Follow the escape routes from where traffic fell back */
+    for (int n = 0; n < nodes(); n++) {
+      int hop = n;
+      if (fallen[n] == 0) continue;
+      for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
+        predicted[rule][hop][escape[hop][dest]] += fallen[n];
+        predicted_escape[rule][hop][escape[hop][dest]] += fallen[n];
+        hop = live_neighbour(hop, escape[hop][dest]);
+      }
+    }
+  }
+}
+
+static double predicted_worst(int rule) {
+  double worst = 0;
+  for (int n = 0; n < nodes(); n++)
+    for (int d = 0; d < CLD_NUM_DIRS; d++)
+      if (predicted[rule][n][d] > worst) worst = predicted[rule][n][d];
+  return worst;
+}
+
+/*
+ * Balance the adaptive masks on the demand. With an even split, the traffic
+ * a router sends towards one destination loads every link by a fixed share
+ * of each unit that enters it, so a change at one router moves the load of
+ * that destination by the flow through the router times the change of its
+ * share vector. Each step removes the one mask port that best lowers the
+ * busiest link, then the number of links at that load, then the sum of
+ * squares, and the builder stops when no removal lowers any of them.
+ */
+#define BALANCE_STEPS 8000
+#define BALANCE_EPSILON 1e-9
+
+typedef struct {
+  double peak;
+  int at_peak;
+  double squares;
+} load_score_t;
+
+static double share[CLD_MAX_NODES][CLD_MAX_NODES][CLD_NUM_CHANNELS];
+static double flow_in[CLD_MAX_NODES][CLD_MAX_NODES];
+static double destination_load[CLD_MAX_NODES][CLD_NUM_CHANNELS];
+static double balance_load[CLD_NUM_CHANNELS];
+
+/* Compute the share vectors and flows of one destination */
+static void balance_destination(int dest) {
+  int channels = nodes() * CLD_NUM_DIRS;
+  memset(share[dest], 0, sizeof share[dest]);
+  for (int length = 1; length < 2 * CLD_MAX_NODES; length++) {
+    for (int n = 0; n < nodes(); n++) {
+      int ports, count;
+      double *vector = share[dest][n];
+      if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
+      ports = mask[n][dest];
+      count = port_count(ports);
+      if (count == 0) {
+        int hop = n;
+        for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
+          vector[channel(hop, escape[hop][dest])] += 1;
+          hop = live_neighbour(hop, escape[hop][dest]);
+        }
+        continue;
+      }
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        int m;
+        if (!(ports >> d & 1)) continue;
+        m = live_neighbour(n, d);
+        vector[channel(n, d)] += 1.0 / count;
+        for (int c = 0; c < channels; c++) vector[c] += share[dest][m][c] / count;
+      }
+    }
+  }
+
+  /* Flow entering each router, farthest first */
+  for (int n = 0; n < nodes(); n++) flow_in[dest][n] = demand[n][dest];
+  for (int length = 2 * CLD_MAX_NODES - 1; length > 0; length--) {
+    for (int n = 0; n < nodes(); n++) {
+      int count;
+      if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
+      count = port_count(mask[n][dest]);
+      for (int d = 0; d < CLD_NUM_DIRS; d++)
+        if (mask[n][dest] >> d & 1) flow_in[dest][live_neighbour(n, d)] += flow_in[dest][n] / count;
+    }
+  }
+
+  /* Load of this destination's traffic */
+  memset(destination_load[dest], 0, sizeof destination_load[dest]);
+  for (int n = 0; n < nodes(); n++) {
+    if (demand[n][dest] == 0) continue;
+    for (int c = 0; c < channels; c++) destination_load[dest][c] += demand[n][dest] * share[dest][n][c];
+  }
+}
+
+/* Score a load vector, optionally with a change added */
+static load_score_t score_load(const double *change, double scale) {
+  load_score_t score = {0, 0, 0};
+  int channels = nodes() * CLD_NUM_DIRS;
+  for (int c = 0; c < channels; c++) {
+    double value = balance_load[c] + (change ? scale * change[c] : 0);
+    if (value > score.peak + BALANCE_EPSILON) {
+      score.peak = value;
+      score.at_peak = 1;
+    } else if (value > score.peak - BALANCE_EPSILON) {
+      score.at_peak++;
+    }
+    score.squares += value * value;
+  }
+  return score;
+}
+
+static int score_better(load_score_t a, load_score_t b) {
+  if (a.peak < b.peak - BALANCE_EPSILON) return 1;
+  if (a.peak > b.peak + BALANCE_EPSILON) return 0;
+  if (a.at_peak != b.at_peak) return a.at_peak < b.at_peak;
+  return a.squares < b.squares - BALANCE_EPSILON;
+}
+
+/* Change of the share vector at n towards dest when one mask port is removed */
+static void removal_change(int n, int dest, int port, double *change) {
+  int channels = nodes() * CLD_NUM_DIRS;
+  int count = port_count(mask[n][dest]);
+  for (int c = 0; c < channels; c++) change[c] = -share[dest][n][c];
+  for (int d = 0; d < CLD_NUM_DIRS; d++) {
+    const double *next;
+    if (!(mask[n][dest] >> d & 1) || d == port) continue;
+    next = share[dest][live_neighbour(n, d)];
+    change[channel(n, d)] += 1.0 / (count - 1);
+    for (int c = 0; c < channels; c++) change[c] += next[c] / (count - 1);
+  }
+}
+
+/* Remove one mask port and refresh the loads of its destination */
+static void remove_port(int n, int dest, int port) {
+  int channels = nodes() * CLD_NUM_DIRS;
+  mask[n][dest] &= ~(1 << port);
+  for (int c = 0; c < channels; c++) balance_load[c] -= destination_load[dest][c];
+  balance_destination(dest);
+  for (int c = 0; c < channels; c++) balance_load[c] += destination_load[dest][c];
+}
+
+static int balance_masks(void) {
+  static double change[CLD_NUM_CHANNELS];
+  int channels = nodes() * CLD_NUM_DIRS;
+  int removed = 0;
+
+  for (int dest = 0; dest < nodes(); dest++)
+    if (cld_model_node_live(dest)) balance_destination(dest);
+  memset(balance_load, 0, sizeof balance_load);
+  for (int dest = 0; dest < nodes(); dest++)
+    for (int c = 0; c < channels; c++) balance_load[c] += destination_load[dest][c];
+
+  /*
+   * Trim every mask to two ports first. The router breaks a tie between two
+   * ports evenly, but not among three, which occur where two detours around
+   * a region are equally long.
+   */
+  for (int dest = 0; dest < nodes(); dest++) {
+    if (!cld_model_node_live(dest)) continue;
+    for (int n = 0; n < nodes(); n++) {
+      while (port_count(mask[n][dest]) > 2) {
+        load_score_t best = {0, 0, 0};
+        int best_port = -1;
+        for (int port = 0; port < CLD_NUM_DIRS; port++) {
+          load_score_t score;
+          if (!(mask[n][dest] >> port & 1)) continue;
+          removal_change(n, dest, port, change);
+          score = score_load(change, flow_in[dest][n]);
+          if (best_port < 0 || score_better(score, best)) {
+            best = score;
+            best_port = port;
+          }
+        }
+        remove_port(n, dest, best_port);
+        removed++;
+      }
+    }
+  }
+
+  for (int step = 0; step < BALANCE_STEPS; step++) {
+    load_score_t current = score_load(0, 0);
+    load_score_t best = current;
+    int peak_channel = -1;
+    int best_n = -1, best_dest = -1, best_port = -1;
+
+    for (int c = 0; c < channels && peak_channel < 0; c++)
+      if (balance_load[c] > current.peak - BALANCE_EPSILON) peak_channel = c;
+
+    /* Try removing each port that carries traffic onto the busiest link */
+    for (int dest = 0; dest < nodes(); dest++) {
+      if (!cld_model_node_live(dest) || destination_load[dest][peak_channel] <= BALANCE_EPSILON)
+        continue;
+      for (int n = 0; n < nodes(); n++) {
+        int count = port_count(mask[n][dest]);
+        double flow = flow_in[dest][n];
+        if (count < 2 || flow <= BALANCE_EPSILON) continue;
+        if (share[dest][n][peak_channel] <= BALANCE_EPSILON) continue;
+        for (int port = 0; port < CLD_NUM_DIRS; port++) {
+          double relief;
+          load_score_t score;
+          if (!(mask[n][dest] >> port & 1)) continue;
+
+          /* Change of the share vector at n, first on the busiest link alone */
+          relief = -share[dest][n][peak_channel];
+          for (int d = 0; d < CLD_NUM_DIRS; d++) {
+            if (!(mask[n][dest] >> d & 1) || d == port) continue;
+            relief += ((channel(n, d) == peak_channel) +
+                       share[dest][live_neighbour(n, d)][peak_channel]) /
+                      (count - 1);
+          }
+          if (flow * relief >= -BALANCE_EPSILON) continue;
+
+          removal_change(n, dest, port, change);
+          score = score_load(change, flow);
+          if (!score_better(score, best)) continue;
+          best = score;
+          best_n = n;
+          best_dest = dest;
+          best_port = port;
+        }
+      }
+    }
+    if (best_n < 0) break;
+
+    remove_port(best_n, best_dest, best_port);
+    removed++;
+  }
+  return removed;
 }
 
 /* Add the routers a class can reach towards dest from one source */
@@ -535,6 +850,35 @@ static void close_over(int cls, int source, int dest) {
   }
 }
 
+/* Give the closure of every flow valid entries and keep only closed mask ports */
+static void validate_closure(void) {
+  int flows = cld_model_graph_size();
+  memset(valid, 0, sizeof valid);
+  for (int f = 0; f < flows; f++) {
+    const cld_flow_t *flow = cld_model_graph_flow(f);
+    close_over(flow->cls, flow->src_node, flow->dst_node);
+  }
+  for (int n = 0; n < nodes(); n++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      if (!valid[CLD_CLASS_REQ][n][dest] && !valid[CLD_CLASS_RSP][n][dest]) {
+        mask[n][dest] = 0;
+        continue;
+      }
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        int m = live_neighbour(n, d);
+        if (!(mask[n][dest] >> d & 1)) continue;
+        for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+          if (valid[c][n][dest] && !valid[c][m][dest]) {
+            mask[n][dest] &= ~(1 << d);
+            dropped++;
+            break;
+          }
+        }
+      }
+    }
+  }
+}
+
 int cld_model_build(int adaptive) {
   static unsigned char on_path[CLD_MAX_NODES][CLD_MAX_NODES];
   double best_load = -1;
@@ -543,6 +887,8 @@ int cld_model_build(int adaptive) {
   int flows = cld_model_graph_size();
 
   /* Choose the root with the best balanced escape routes */
+  compute_demand();
+  dropped = 0;
   for (int start = 0; start < nodes(); start++) {
     long hops;
     double worst;
@@ -560,7 +906,9 @@ int cld_model_build(int adaptive) {
   root = best_root;
   extra_turns = rebalance(best_load);
   if (!extra_turns) build_escape(root, &best_hops);
-  refined_moves = refine_routes();
+  refined_moves = refine_routes(0);
+  if (!cld_model_graph_uniform()) refined_moves += refine_routes(1);
+  measure_load_weighted(1);
 
   /* Mark routers on a shortest path of some flow */
   memset(on_path, 0, sizeof on_path);
@@ -588,29 +936,20 @@ int cld_model_build(int adaptive) {
     }
   }
 
-  /* Validate the closure of each class */
-  memset(valid, 0, sizeof valid);
-  for (int f = 0; f < flows; f++) {
-    const cld_flow_t *flow = cld_model_graph_flow(f);
-    close_over(flow->cls, flow->src_node, flow->dst_node);
-  }
+  /* Validate the closure of each class and drop ports without an entry */
+  validate_closure();
 
-  /* Drop mask ports whose neighbour lacks an entry */
-  dropped = 0;
-  for (int n = 0; n < nodes(); n++) {
-    for (int dest = 0; dest < nodes(); dest++) {
-      for (int d = 0; d < CLD_NUM_DIRS; d++) {
-        int m = live_neighbour(n, d);
-        if (!(mask[n][dest] >> d & 1)) continue;
-        for (int c = 0; c < CLD_NUM_CLASSES; c++) {
-          if (valid[c][n][dest] && !valid[c][m][dest]) {
-            mask[n][dest] &= ~(1 << d);
-            dropped++;
-            break;
-          }
-        }
-      }
-    }
+  /* Balance the masks on the demand and close them again */
+  balance_removed = 0;
+  adaptiveness_before = adaptiveness();
+  for (int rule = 0; rule < CLD_NUM_SELECT_RULES; rule++) {
+    predict(rule);
+    peak_before[rule] = predicted_worst(rule);
+  }
+  if (adaptive) {
+    balance_removed = balance_masks();
+    validate_closure();
+    for (int rule = 0; rule < CLD_NUM_SELECT_RULES; rule++) predict(rule);
   }
 
   built = 1;
@@ -711,6 +1050,25 @@ int cld_model_check(void) {
     }
   }
 
+  /* Check masks hold at most two ports, each on a shortest path */
+  for (int n = 0; n < nodes(); n++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      if (port_count(mask[n][dest]) > 2) {
+        fprintf(stderr, "cld_model: mask at node %d to node %d holds more than two ports\n", n, dest);
+        errors++;
+      }
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        int m = live_neighbour(n, d);
+        if (!(mask[n][dest] >> d & 1) || m < 0) continue;
+        if (cld_model_shortest(m, dest) != cld_model_shortest(n, dest) - 1) {
+          fprintf(stderr, "cld_model: adaptive port %d at node %d to node %d is not minimal\n", d, n,
+                  dest);
+          errors++;
+        }
+      }
+    }
+  }
+
   /* Check every flow source holds an entry */
   for (int f = 0; f < flows; f++) {
     const cld_flow_t *flow = cld_model_graph_flow(f);
@@ -804,13 +1162,14 @@ int cld_model_hops(int src_node, int src_port, int dst_node, int dst_port) {
   return cld_model_route_length(src_node, dst_node);
 }
 
+double cld_model_adaptiveness(void) { return built ? adaptiveness() : 0; }
+
 /* Count shortest paths the tables admit, starting on an adaptive channel */
-double cld_model_adaptiveness(void) {
+static double adaptiveness(void) {
   static double admitted[CLD_MAX_NODES][CLD_MAX_NODES];
   double sum = 0;
   int counted = 0;
   int flows = cld_model_graph_size();
-  if (!built) return 0;
   for (int dest = 0; dest < nodes(); dest++) {
     if (!cld_model_node_live(dest)) continue;
     for (int length = 0; length < 2 * CLD_MAX_NODES; length++) {
@@ -863,6 +1222,72 @@ double cld_model_escape_saturation(void) {
   return worst > 1.0 ? 1.0 / worst : 1.0;
 }
 
+double cld_model_predicted_load(int rule, int node, int dir) {
+  int tiles = cld_model_num_tiles();
+  if (!built || rule < 0 || rule >= CLD_NUM_SELECT_RULES || node < 0 || node >= nodes() || dir < 0 ||
+      dir >= CLD_NUM_DIRS || tiles < 2)
+    return 0;
+  return predicted[rule][node][dir] / (tiles - 1);
+}
+
+double cld_model_predicted_escape_load(int rule, int node, int dir) {
+  int tiles = cld_model_num_tiles();
+  if (!built || rule < 0 || rule >= CLD_NUM_SELECT_RULES || node < 0 || node >= nodes() || dir < 0 ||
+      dir >= CLD_NUM_DIRS || tiles < 2)
+    return 0;
+  return predicted_escape[rule][node][dir] / (tiles - 1);
+}
+
+double cld_model_predicted_peak(int rule) {
+  int tiles = cld_model_num_tiles();
+  if (!built || rule < 0 || rule >= CLD_NUM_SELECT_RULES || tiles < 2) return 0;
+  return predicted_worst(rule) / (tiles - 1);
+}
+
+/* Offered load at which the busiest link of a prediction is full */
+double cld_model_predicted_bound(int rule) {
+  double worst = cld_model_predicted_peak(rule);
+  return worst > 1.0 ? 1.0 / worst : 1.0;
+}
+
+int cld_model_balance_removed(void) { return built ? balance_removed : 0; }
+
+/* Print the busiest links of one prediction */
+static void report_prediction(int rule, const char *name) {
+  static const char names[] = "NESW";
+  int mesh_x = cld_model_mesh_x();
+  int tiles = cld_model_num_tiles();
+  double worst = cld_model_predicted_peak(rule);
+  double before = tiles > 1 ? peak_before[rule] / (tiles - 1) : 0;
+  printf("cld_model: %s, busiest link load %.3f, bound %.3f flit/node/cycle", name, worst,
+         cld_model_predicted_bound(rule));
+  if (adaptive_tables)
+    printf(" (before balancing %.3f, bound %.3f)", before, before > 1.0 ? 1.0 / before : 1.0);
+  printf("\n");
+
+  /* List the six busiest links */
+  int listed[CLD_NUM_CHANNELS];
+  int count = 0;
+  for (int c = 0; c < nodes() * CLD_NUM_DIRS; c++) {
+    int slot;
+    double value = cld_model_predicted_load(rule, c / CLD_NUM_DIRS, c % CLD_NUM_DIRS);
+    if (value <= 0) continue;
+    for (slot = count; slot > 0; slot--) {
+      int other = listed[slot - 1];
+      if (cld_model_predicted_load(rule, other / CLD_NUM_DIRS, other % CLD_NUM_DIRS) >= value) break;
+      listed[slot] = other;
+    }
+    listed[slot] = c;
+    count++;
+  }
+  for (int i = 0; i < count && i < 6; i++) {
+    int n = listed[i] / CLD_NUM_DIRS, d = listed[i] % CLD_NUM_DIRS;
+    printf("cld_model: %s, link (%d,%d) %c load %.3f, on escape VCs %.3f\n", name, n % mesh_x,
+           n / mesh_x, names[d], cld_model_predicted_load(rule, n, d),
+           cld_model_predicted_escape_load(rule, n, d));
+  }
+}
+
 void cld_model_report(void) {
   static const char names[] = "NESW";
   long hops = 0;
@@ -893,10 +1318,19 @@ void cld_model_report(void) {
          refined_moves);
   printf("cld_model: mean escape route %.3f hops, mean shortest %.3f hops\n",
          pairs ? (double)hops / pairs : 0.0, pairs ? (double)shortest / pairs : 0.0);
-  printf("cld_model: degree of adaptiveness %.3f, mask ports dropped %d\n", cld_model_adaptiveness(),
-         dropped);
-  printf("cld_model: busiest escape link load %.3f, escape-only bound %.3f flit/node/cycle\n", worst,
+  printf("cld_model: degree of adaptiveness %.3f (%.3f before balancing), mask ports dropped %d, "
+         "removed by balancing %d\n",
+         cld_model_adaptiveness(), adaptiveness_before, dropped, balance_removed);
+  printf("cld_model: busiest escape link load %.3f with every packet on escape, escape-only bound "
+         "%.3f flit/node/cycle\n",
+         worst,
          cld_model_escape_saturation());
+
+  /* Predicted link loads of the graph's traffic */
+  printf("cld_model: predicted loads for %s, no fall-back\n",
+         cld_model_graph_uniform() ? "uniform traffic among tiles" : "the graph's flows");
+  report_prediction(CLD_SELECT_LOWEST, "lowest port");
+  report_prediction(CLD_SELECT_EVEN, "even split");
 
   /* Horizontal cuts */
   for (int y = 0; y + 1 < cld_model_mesh_y(); y++) {

@@ -26,6 +26,7 @@ static int distance[CLD_MAX_NODES][CLD_MAX_NODES];
 static int path_count[CLD_MAX_NODES][CLD_MAX_NODES];
 
 static int num_flows;
+static int uniform_graph;
 static cld_flow_t flows[CLD_MAX_FLOWS];
 
 int cld_topo_dir_dx(int dir) { return dir == CLD_EAST ? 1 : dir == CLD_WEST ? -1 : 0; }
@@ -263,6 +264,7 @@ int cld_model_shortest_paths(int src_node, int dst_node) {
 
 void cld_model_graph_clear(void) {
   num_flows = 0;
+  uniform_graph = 0;
   cld_route_invalidate();
 }
 
@@ -277,6 +279,7 @@ int cld_model_graph_add(int src_node, int src_port, int dst_node, int dst_port, 
   flows[num_flows].dst_port = dst_port;
   flows[num_flows].cls = cls;
   num_flows++;
+  uniform_graph = 0;
   cld_route_invalidate();
   return num_flows - 1;
 }
@@ -300,8 +303,11 @@ int cld_model_graph_all_to_all(void) {
       if (d < num_tiles && cld_model_graph_add(sn, sp, dn, dp, CLD_CLASS_RSP) < 0) return -1;
     }
   }
+  uniform_graph = 1;
   return num_flows;
 }
+
+int cld_model_graph_uniform(void) { return uniform_graph; }
 
 static int parse_port(const char *text) {
   if (!strcmp(text, "N")) return CLD_NORTH;
