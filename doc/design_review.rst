@@ -12,7 +12,11 @@ express ordering by lateness with port choice by free downstream slots, and
 fall-back at once only when every adaptive VC is held. The reviewer had the
 requirements, the specification and the proposals, and no RTL. Only the
 express ordering ships, and the other two changes were measured on copies
-and dropped (see :doc:`verification_mesh`).
+and dropped (see :doc:`verification_mesh`). Findings P1 to P6 came from a
+review, under the same terms, of three proposed tie rules for the adaptive
+port choice (an alternating preference, a pseudo-random preference per input
+port, and a count of recent escape use per output) together with the
+balanced adaptive masks. The pseudo-random preference ships.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -290,3 +294,51 @@ and dropped (see :doc:`verification_mesh`).
      - medium
      - The proposed rule was not adopted.
      - the unchanged router tests
+   * - P1
+     - The proposal registered "a one-hot pick", but a head's mask arrives
+       with the flit. A head at (0,0) bound for (1,1) at zero load would
+       lose a cycle at every router and take 12 cycles against 3h+4 = 10.
+     - medium
+     - Only the two port orders from the credits and the preference bits are
+       registered. The AND with the head's candidates and the select stay in
+       stage 1, which gains one 2:1 mux ahead of the AND.
+     - ``mesh_default/zero_load``, every route at 3h+4
+   * - P2
+     - The shortest-path masks hold three ports where two detours around a
+       region are equally long, for example at (1,3) towards (6,4). A tie
+       rule between two port orders never gives such a tie to the middle
+       port.
+     - low
+     - The table builder trims every mask to two ports before balancing,
+       and the model check fails a mask of more than two ports.
+     - The model check in every mesh test
+   * - P3
+     - A balanced mask emptied on an adaptive path would send the head to
+       escape at once and off its shortest path, against 3h+4.
+     - medium
+     - None needed. The balancer removes a port only from a mask with two or
+       more, and the model check fails a mask port that is not one hop
+       closer.
+     - ``mesh_default/zero_load``, the model check
+   * - P4
+     - The alternating preference gives every packet a fixed pattern along
+       its path, so the even-split prediction does not describe it, and no
+       prediction counts packets that fall back to escape.
+     - low
+     - The alternating rule was measured and not shipped. The prediction is
+       stated as a bound without fall-back, and the measured fall-back share
+       and busiest links are given beside it.
+     - ``mesh_default/saturation_openloop_adaptive`` (``make measure``)
+   * - P5
+     - An unreset toggle or counter starts in random phase, or stays X from
+       an X start.
+     - low
+     - The LFSR and the preference bits are reset.
+     - The router and mesh tests, which start from random initial state
+   * - P6
+     - A count of cycles with the escape VC held measures holding, not link
+       use, saturates on every hot link and gives a fixed preference to a
+       port whose escape VC no route uses.
+     - low
+     - The escape-use rule was not built.
+     - none

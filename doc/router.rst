@@ -331,8 +331,9 @@ the mask is empty and the head considers the adaptive VC of the ejection port
 (local or access point) instead. A port qualifies when its adaptive VC is
 grantable and has a credit. The head then:
 
-1. requests the adaptive VC of the qualifying port with the most credits
-   (the lowest port number on a tie);
+1. requests the adaptive VC of the qualifying port with the most credits.
+   A tie goes to the lower or the higher port number, as the input port's
+   preference bit for that cycle says;
 2. requests the escape VC on the escape port at once when no considered
    adaptive VC is grantable at all;
 3. waits otherwise. Once the head has been at the front of its VC without an
@@ -349,6 +350,15 @@ asked for a qualifying adaptive VC and lost VC allocation to another input. A
 head that has waited for the patience or longer therefore falls back in the
 first cycle in which no port qualifies. The count is cleared when the head is
 granted.
+
+On a router link a qualifying adaptive VC always has all four credits, so
+the preference decides every choice between two ports there. The preference
+bits come from a 16-bit LFSR (x^16 + x^14 + x^13 + x^11 + 1, reset to
+``0xACE1``) that steps every cycle. Input port p takes bit 3p, inverted when
+the node id has odd parity. Each input port therefore splits its ties about
+evenly between two ports, and two heads of one router that meet the same
+choice in one cycle tend to split. The table builder keeps at most two ports
+in a mask, so no three-way tie occurs with the default tables.
 
 Selection uses the grantable flags and credit counts of the previous cycle.
 VC allocation checks the current state, so a stale choice only loses a cycle.

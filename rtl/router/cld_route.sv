@@ -52,6 +52,9 @@ module cld_route
   localparam cld_due_t HopCycles = cld_due_t'(3);
   localparam cld_due_t LateLevel1 = cld_due_t'(4);
   localparam cld_due_t LateLevel2 = cld_due_t'(8);
+  localparam int unsigned TieLfsrWidth = 16;
+  localparam logic [TieLfsrWidth-1:0] TieLfsrSeed = 16'hace1;
+  localparam int unsigned TieBitStride = 3;
 
   cld_table_entry_t [       MaxNodes-1:0]                             table_q;
   cld_table_entry_t [        NumDirs-1:0][MaxNodes-1:0]               copy_q;
@@ -66,6 +69,10 @@ module cld_route
   logic             [       NumPorts-1:0][  NumVcs-1:0]               sel_ready_q;
   logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] sel_beats_q;
   logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] beats;
+  logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] sel_beats_high_q;
+  logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] beats_high;
+  logic             [       NumPorts-1:0]                             prefer_high_q;
+  logic             [   TieLfsrWidth-1:0]                             tie_lfsr_q;
   cld_due_t                                                           now_q;
 
   // Derive neighbours from the straps
@@ -228,33 +235,56 @@ module cld_route
     end
   end
 
-  // Rank output ports by credits, the lower port first on a tie
+  // Rank output ports by credits, with either port order on a tie
   always_comb begin
     for (int w = 0; w < NumVcs; w++) begin
       for (int o = 0; o < NumPorts; o++) begin
         for (int other = 0; other < NumPorts; other++) begin
           if (o < other) begin
-            beats[w][o][other] = out_credit_i[o][w] >= out_credit_i[other][w];
+            beats[w][o][other]      = out_credit_i[o][w] >= out_credit_i[other][w];
+            beats_high[w][o][other] = out_credit_i[o][w] > out_credit_i[other][w];
           end else begin
-            beats[w][o][other] = out_credit_i[o][w] > out_credit_i[other][w];
+            beats[w][o][other]      = out_credit_i[o][w] > out_credit_i[other][w];
+            beats_high[w][o][other] = out_credit_i[o][w] >= out_credit_i[other][w];
           end
         end
       end
     end
   end
 
-  // Sample output state for selection
-  // Selection works on state one cycle old to keep it off the allocation path. The credit
-  // ranking is registered too, so the choice of port is a one-hot pick.
+  // Draw a tie preference per input port
+  // Each input port takes its own LFSR bit, so two heads that meet the same choice in one
+  // cycle tend to split. Every router steps the same sequence, so the node parity inverts
+  // the bits at every other node id.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      patience_q      <= PatienceWidth'(4);
-      sel_grantable_q <= '0;
-      sel_ready_q     <= '0;
-      sel_beats_q     <= '0;
+      tie_lfsr_q    <= TieLfsrSeed;
+      prefer_high_q <= '0;
     end else begin
-      patience_q  <= cfg_req_i.patience;
+      tie_lfsr_q <= {
+        tie_lfsr_q[TieLfsrWidth-2:0],
+        tie_lfsr_q[15] ^ tie_lfsr_q[13] ^ tie_lfsr_q[12] ^ tie_lfsr_q[10]
+      };
+      for (int p = 0; p < NumPorts; p++) begin
+        prefer_high_q[p] <= tie_lfsr_q[TieBitStride*p] ^ (^node_id_i);
+      end
+    end
+  end
+
+  // Sample output state for selection
+  // Selection works on state one cycle old to keep it off the allocation path. Both port
+  // orders are registered too, so stage 1 only masks them with the head's candidates.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patience_q       <= PatienceWidth'(4);
+      sel_grantable_q  <= '0;
+      sel_ready_q      <= '0;
+      sel_beats_q      <= '0;
+      sel_beats_high_q <= '0;
+    end else begin
+      patience_q <= cfg_req_i.patience;
       sel_beats_q <= beats;
+      sel_beats_high_q <= beats_high;
       for (int o = 0; o < NumPorts; o++) begin
         for (int w = 0; w < NumVcs; w++) begin
           sel_grantable_q[o][w] <= out_grantable_i[o][w];
@@ -295,13 +325,14 @@ module cld_route
           any_grantable |= candidate[o] && sel_grantable_q[o][adaptive_vc];
         end
 
-        // Pick the qualifying port with the most credits
+        // Pick the qualifying port with the most credits, a tie by the port's preference
         best_port = '0;
         for (int o = 0; o < NumPorts; o++) begin
           best[o] = qualifies[o];
           for (int other = 0; other < NumPorts; other++) begin
             if (other != o) begin
-              best[o] &= !qualifies[other] || sel_beats_q[adaptive_vc][o][other];
+              best[o] &= !qualifies[other] || (prefer_high_q[p] ?
+                  sel_beats_high_q[adaptive_vc][o][other] : sel_beats_q[adaptive_vc][o][other]);
             end
           end
           best_port |= cld_port_t'(o) & {$bits(cld_port_t) {best[o]}};
