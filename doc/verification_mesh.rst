@@ -161,7 +161,10 @@ the router uses the header's destination port there.
 
 The builder then balances the masks on the demand. It predicts the load of
 every link with each router splitting its traffic for a destination evenly
-over the ports of its mask, and removes mask ports one at a time. Each step
+over the ports of its mask. It first trims every mask of three ports, which
+occur where two detours around a region are equally long, by the port whose
+removal leaves the lightest load, because the router splits a tie evenly
+between two ports only. It then removes mask ports one at a time. Each step
 takes the removal that best lowers the busiest link, then the number of
 links at that load, then the sum of the squared link loads, and the builder
 stops when no removal lowers any of them. A mask always keeps at least one
@@ -203,6 +206,8 @@ finds, and a test fails on any of them. The checks are listed below.
   through routers with valid entries for the same class.
 - Every adaptive port leads to a neighbour with an entry for each class that is
   valid at the router.
+- Every mask holds at most two ports, and each of them leads to a neighbour
+  one hop closer to the destination.
 - Every flow has a valid entry at its source.
 - For each class, the escape dependency graph over all valid entries is
   acyclic. The express graph of each class follows the escape routes from the
@@ -505,8 +510,14 @@ tile traffic.
      - Default configuration
      - Small configuration
    * - Degree of adaptiveness, adaptive tables
-     - 1.000
-     - 1.000
+     - 0.789 (1.000 before balancing)
+     - 1.000 (no port removed)
+   * - Busiest link, even split, and its bound
+     - 3.02, bound 0.331 (4.37 and 0.229 before balancing)
+     - 1.64, bound 0.611
+   * - Busiest link, lowest port, and its bound
+     - 4.42, bound 0.226 (4.96 and 0.201 before balancing)
+     - 1.91, bound 0.524
    * - Degree of adaptiveness, escape-only tables
      - 0.352
      - 0.791
@@ -713,6 +724,11 @@ crossbar stage and the balanced default tables.
        took 32 cycles against the bound of 31, every other packet kept a
        margin of at least 2 cycles
 
+After the masks were balanced and the tie rule changed, ``zero_load`` was
+run again and gave 4,648 routes, every one within 3h+4 and a worst margin
+of 0. The other rows of the table were measured before that change and were
+not run again, except where the saturation sections below say so.
+
 ``express_bound_seed2`` met the bound with a worst margin of 0 over 710,827
 express packets. ``express_short`` met it with a margin of 2, and
 ``saturation_short`` accepted 0.159 flit/node/cycle, against the 0.28 it
@@ -858,9 +874,11 @@ The sweeps below were run on the default configuration with seed 1 by
 ``make measure`` (``mesh_default`` tests ``saturation_openloop_adaptive`` and
 ``saturation_openloop_escape``). Latency is in cycles. Above saturation the
 latency covers only the packets that arrived in the window, so it depends on
-the window and shows no more than the trend.
+the window and shows no more than the trend. The adaptive sweep in this table
+was taken with shortest-path masks and the lowest port on a tie, and the
+shipped tables and rule are measured in the table after it.
 
-.. list-table:: Open-loop sweep, adaptive tables
+.. list-table:: Open-loop sweep, adaptive tables, shortest-path masks and lowest port on a tie
    :header-rows: 1
 
    * - Offered
@@ -953,6 +971,135 @@ the window and shows no more than the trend.
      - 5,254
      - 19,875
      - 136,795, 275,962
+     - saturated
+
+The shipped tables and tie rule were measured by the same test
+(``saturation_openloop_adaptive``). On seed 1 the sweep was stopped after
+0.20 to save time, before the loads past saturation, and the fine loads were
+run by the same test with ``+loads=0.16,0.17,0.18,0.19 +instrument``. On
+seed 2 only the loads around the knee were run, with ``+seed=2
++loads=0.15,0.17,0.18,0.19,0.20,0.22``. Each load of the second runs draws
+other traffic than the same load in a full sweep.
+
+.. list-table:: Open-loop sweep, balanced tables and pseudo-random tie, seed 1
+   :header-rows: 1
+
+   * - Offered
+     - Created
+     - Accepted
+     - Mean latency
+     - 99th percentile
+     - Backlog, first and second half (flits)
+     - Verdict
+   * - 0.05
+     - 0.0502
+     - 0.0501
+     - 26.9
+     - 49
+     - 6, 6
+     - stable
+   * - 0.10
+     - 0.1009
+     - 0.1009
+     - 29.3
+     - 57
+     - 13, 13
+     - stable
+   * - 0.15
+     - 0.1495
+     - 0.1495
+     - 33.2
+     - 73
+     - 21, 21
+     - stable
+   * - 0.16
+     - 0.1611
+     - 0.1612
+     - 34.5
+     - 83
+     - 24, 24
+     - stable
+   * - 0.17
+     - 0.1704
+     - 0.1703
+     - 36.3
+     - 94
+     - 26, 26
+     - stable
+   * - 0.18
+     - 0.1798
+     - 0.1799
+     - 38.0
+     - 103
+     - 29, 28
+     - stable
+   * - 0.19
+     - 0.1906
+     - 0.1904
+     - 41.7
+     - 138
+     - 33, 41
+     - stable
+   * - 0.20
+     - 0.2006
+     - 0.2004
+     - 73.0
+     - 766
+     - 51, 509
+     - backlog grows
+
+
+.. list-table:: Open-loop loads, balanced tables and pseudo-random tie, seed 2
+   :header-rows: 1
+
+   * - Offered
+     - Created
+     - Accepted
+     - Mean latency
+     - 99th percentile
+     - Backlog, first and second half (flits)
+     - Verdict
+   * - 0.15
+     - 0.1515
+     - 0.1515
+     - 33.3
+     - 76
+     - 21, 21
+     - stable
+   * - 0.17
+     - 0.1690
+     - 0.1690
+     - 35.6
+     - 90
+     - 25, 26
+     - stable
+   * - 0.18
+     - 0.1779
+     - 0.1777
+     - 37.5
+     - 102
+     - 28, 29
+     - stable
+   * - 0.19
+     - 0.1888
+     - 0.1887
+     - 41.3
+     - 132
+     - 39, 34
+     - stable
+   * - 0.20
+     - 0.1997
+     - 0.2000
+     - 53.5
+     - 310
+     - 139, 61
+     - stable
+   * - 0.22
+     - 0.2206
+     - 0.1923
+     - 902.3
+     - 11,513
+     - 13,446, 29,575
      - saturated
 
 .. list-table:: Open-loop sweep, escape-only tables
@@ -1056,19 +1203,28 @@ the window and shows no more than the trend.
    * - Tables
      - Open-loop method
      - Backlogged sources
-   * - Adaptive
-     - 0.18 flit/node/cycle (``saturation_openloop_adaptive``, fails
-       against 0.28)
+   * - Adaptive, balanced masks and pseudo-random tie
+     - 0.19 on seed 1 and 0.20 on seed 2 flit/node/cycle
+       (``saturation_openloop_adaptive``, fails against 0.28)
+     - not measured
+   * - Adaptive, shortest-path masks and lowest port on a tie
+     - 0.18 flit/node/cycle (``saturation_openloop_adaptive``)
      - 0.150 (``saturation_adaptive``)
    * - Escape-only
      - 0.15 flit/node/cycle (``saturation_openloop_escape``, reported)
      - 0.118 (``saturation_escape``)
 
-The same sweeps with ``+seed=2`` give 0.18 with adaptive tables and 0.16
-with escape-only tables. The escape-only load of 0.16 passes there only by
-the margin, with a backlog that rose from 1,512 to 1,788 flits and a
-99th-percentile latency of 5,041 cycles, so the escape-only figure lies at
-0.15 to 0.16.
+The escape-only sweep (seed 1) was run again with the shipped model, on the
+router before its tie rule changed, and gave the same figures at every load.
+The escape routes of the default tables did not change, and a head with an
+empty mask never meets a tie, so the tie rule cannot change this figure. It
+was not run on the shipped router. The backlogged-source measurements were not run again. With
+shortest-path masks and the lowest port on a tie, the sweeps with
+``+seed=2`` gave 0.18 with adaptive tables and 0.16 with escape-only tables.
+The escape-only load of 0.16 passes there only by the margin, with a backlog
+that rose from 1,512 to 1,788 flits and a 99th-percentile latency of 5,041
+cycles, so the escape-only figure lies at 0.15 to 0.16. The escape-only
+sweep on seed 2 was not run again.
 
 The curves above were taken on the router before express heads were ordered
 by lateness. Both sweeps were run again on the router with that ordering
@@ -1082,10 +1238,222 @@ throughput past saturation. Adaptive tables accept 0.186 at 0.19 and then
 lose about a fifth of it as the load rises, and escape-only tables lose a
 fifth between 0.16 and 0.40.
 
+Route balance and port selection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive masks are balanced on the traffic (Adaptive masks and closure)
+and the router splits a tie between two qualifying ports by a pseudo-random
+preference per input port (Router, Output VC selection). The model figures
+below come from the report of every test. The bound of a prediction is the
+inverse of its busiest link, with no packet falling back to escape.
+
+.. list-table:: Predicted busiest link and degree of adaptiveness
+   :header-rows: 1
+
+   * - Graph
+     - Masks
+     - Degree of adaptiveness
+     - Lowest port
+     - Even split
+     - Escape routes only
+   * - All-to-all, default configuration
+     - shortest-path
+     - 1.000
+     - 4.96 (0.201)
+     - 4.37 (0.229)
+     - 3.76 (0.266)
+   * - All-to-all, default configuration
+     - balanced
+     - 0.789
+     - 4.42 (0.226)
+     - 3.02 (0.331)
+     - 3.76 (0.266)
+   * - ``graph_activation_hotspot.txt``, default configuration
+     - shortest-path
+     - 1.000
+     - 6.50 (0.154)
+     - 6.66 (0.150)
+     - 8.00 (0.125)
+   * - ``graph_activation_hotspot.txt``, default configuration
+     - balanced
+     - 0.807
+     - 6.50 (0.154)
+     - 4.00 (0.250)
+     - 7.00 (0.143)
+   * - ``graph_small_cross.txt``, small configuration
+     - shortest-path
+     - 1.000
+     - 2.50 (0.400)
+     - 2.58 (0.387)
+     - 3.00 (0.333)
+   * - ``graph_small_cross.txt``, small configuration
+     - balanced
+     - 0.821
+     - 2.00 (0.500)
+     - 2.00 (0.500)
+     - 3.00 (0.333)
+
+For the default tables the builder removes 711 mask ports, 38 of them to
+trim three-port masks, and leaves 1,775 one-port and 1,305 two-port entries.
+The escape routes of the all-to-all graph are the
+same as before, because they were already refined on uniform traffic. The
+refinement finds no acyclic move that lowers their busiest link of 3.76, and
+allowing routes up to four or six hops longer than the shortest path did not
+lower it either. For the
+hotspot graph the second refinement on its own demand lowers the busiest
+escape link from 8.00 to 7.00 with two moved next hops. The all-to-all
+graph of the small configuration has no port to remove.
+
+Three tie rules were measured with the balanced tables on copies of the
+router, which never ship, by the open-loop test with ``+instrument`` and
+seed 1. The tables on the copies were built before the trim to two ports,
+so 11 entries kept three ports. The shipped rule and tables were then
+measured by ``saturation_openloop_adaptive`` (Open-loop results).
+
+.. list-table:: Tie rules with balanced tables (open-loop, seed 1)
+   :header-rows: 1
+
+   * - Rule
+     - Accepted at 0.20, mean and 99th-percentile latency
+     - Accepted at 0.22
+     - Saturation
+   * - Lowest port (the rule before)
+     - 0.2005, 55.6 and 328 cycles, stable
+     - 0.1909, saturated
+     - 0.20
+   * - Alternating preference, one bit per router that toggles every cycle
+     - 0.2004, 65.5 and 638 cycles, stable
+     - 0.1863, saturated
+     - 0.20
+   * - Pseudo-random preference per input port (shipped)
+     - 0.1994, 51.4 and 276 cycles, stable
+     - 0.1913, saturated
+     - 0.20
+   * - Shipped, ``saturation_openloop_adaptive``, seed 1
+     - 0.2004, 73.0 and 766 cycles, backlog grows
+     - not run
+     - 0.19
+   * - Shipped, ``saturation_openloop_adaptive``, seed 2
+     - 0.2000, 53.5 and 310 cycles, stable
+     - 0.1923, saturated
+     - 0.20 (0.21 not run)
+
+No rule lifts the saturation load, and the differences at 0.20 and 0.22 are
+within the swing between runs. The shipped run at 0.20 draws other traffic
+than the copies, because the generator is not reseeded between loads and the
+sweeps start at different loads, and its backlog grew by 458 flits. The
+pseudo-random rule ships because it has the lowest latency at 0.20, because it is the rule that the even-split
+prediction describes, and because the alternating rule gives every packet a
+fixed pattern of choices along its path. A rule that counts escape use per
+output was reviewed and not built (Design review, P6).
+
+Saturation analysis
+~~~~~~~~~~~~~~~~~~~
+
+The balanced tables lower the predicted busiest link of an even split from
+4.37 to 3.02 per flit/node/cycle, a bound of 0.331, but the measured
+saturation rises only from 0.18 to 0.19 on seed 1 and 0.20 on seed 2. The
+prediction assumes that no packet falls back, and the link monitor shows
+that more than half do. The
+figures below come from ``saturation_openloop_adaptive`` with
+``+loads=0.16,0.17,0.18,0.19 +instrument`` and seed 1 on the shipped router and
+tables.
+
+- 55.3% of the adaptive packets ejected at 0.18 fell back to escape,
+  30.3% of them at the source router, and 44.5% of the heads on router
+  links rode escape VCs. Before balancing the share was 56% at 0.18.
+- An adaptive VC on a router link is held 11.0 cycles per five-flit packet,
+  from the head to its last credit. A head that finds the adaptive VC of
+  every port of its mask held takes escape at once, so one adaptive VC per
+  class carries at most about 0.45 flit per cycle on a link, and the rest of
+  the traffic moves to escape.
+- A packet on escape stays there and follows the escape route to its
+  destination. The escape routes load their busiest link 3.76 per
+  flit/node/cycle, against 3.02 for the even split, so the traffic that falls
+  back lands on the ring around the center region.
+
+.. list-table:: Predicted and measured load of the busiest links at 0.18 (flits per cycle)
+   :header-rows: 1
+
+   * - Link
+     - Even split, predicted
+     - Escape routes, predicted
+     - Half of each, predicted
+     - Measured
+     - Measured on escape VCs
+     - Request and response escape VC held
+   * - (2,2) east
+     - 0.490
+     - 0.671
+     - 0.581
+     - 0.638
+     - 0.392
+     - 57%, 53%
+   * - (2,3) south
+     - 0.543
+     - 0.674
+     - 0.608
+     - 0.638
+     - 0.380
+     - 57%, 56%
+   * - (4,2) east
+     - 0.542
+     - 0.609
+     - 0.576
+     - 0.635
+     - 0.374
+     - 55%, 53%
+   * - (4,5) east
+     - 0.542
+     - 0.671
+     - 0.607
+     - 0.630
+     - 0.367
+     - 54%, 52%
+   * - (5,3) south
+     - 0.542
+     - 0.674
+     - 0.608
+     - 0.626
+     - 0.369
+     - 50%, 53%
+   * - (5,4) north
+     - 0.543
+     - 0.664
+     - 0.603
+     - 0.625
+     - 0.377
+     - 51%, 50%
+
+The predicted figures are the model's link loads times the offered load. The
+mix of half even split and half escape routes comes 3% to 9% below the
+measured load on these links, because a packet that falls back mid-route
+rides the rest of a longer escape route. For the whole mesh the mix predicts
+(5,5) south as the busiest at 3.38, a bound of 0.296. The network saturates
+well before any link is full. At 0.18 the hot links are busy about 63% of
+their cycles, and at 0.20, where the backlog already grows, the copy with
+the same rule measured 0.68 to 0.72 flit per cycle on its six busiest links,
+of which the escape VCs carried 0.40 to 0.46 while each was held 66% to 84%
+of the cycles. An escape VC on these links is therefore held about 2.8
+cycles per flit it carries at 0.18 and 3.5 at 0.20, because an escape packet
+keeps its VC from head to tail while it waits downstream.
+
+The single escape VC per class is the constraint that binds, as the
+known-issues list says. Balancing the adaptive routes does not relieve it.
+The share of packets that falls back follows from the reuse rule of the
+adaptive VC, which is not grantable until the downstream buffer is empty,
+rather than from the routes, and it stays at 55% at 0.18 with the balanced
+masks as without them. The tie rule only acts where two ports qualify, and on the hot links
+both adaptive VCs are seldom free at once. What the balancing does buy is
+latency below the knee. At 0.18 the mean latency falls from 54.7 to 38.0
+cycles and the 99th percentile from 372 to 103.
+
 Link monitor results
 ~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from the open-loop test with ``+instrument`` on the
+The figures below were taken before the masks were balanced and the tie rule
+changed, with shortest-path masks and the lowest port on a tie. They come
+from the open-loop test with ``+instrument`` on the
 default configuration, seed 1 and 20,000-cycle windows: adaptive tables at
 0.10, at the knee (0.18) and past it (0.25), and escape-only tables at their
 knee (0.15) and at 0.25. Loads are in flits per cycle on one link direction.
@@ -1519,19 +1887,9 @@ and neither ships.
 
 Together with the link monitor results above, these runs show that no
 buffer, credit or VC resource that the requirements fix is the binding
-constraint on its own. The limit is the single escape VC per class, which is
-held from head to tail while its packet waits downstream. Near the knee more
-than half of the packets end on it, most of them at the first three routers,
-and on the ring around the center region it is held three to five cycles per
-flit it carries. The load itself also leans on that ring. A calculation of
-link loads over the default topology for uniform traffic among the 56 tiles
-on minimal routes, which is not part of any make target, gives the busiest
-link 4.96 flits per cycle per flit/node/cycle offered when every hop takes
-the lowest-numbered permitted port (a bound of 0.20), 4.25 when traffic is
-split evenly over all shortest paths (0.235), and about 2.9 when it is
-balanced over them as well as possible (0.345). The selection rules tried
-here stay far from the balanced split, and the escape routes are bounded at
-0.266 by their busiest link.
+constraint on its own. The balanced tables and the tie rule that followed
+are measured in Route balance and port selection and Saturation analysis
+above.
 
 Express ordering
 ~~~~~~~~~~~~~~~~
