@@ -727,11 +727,11 @@ crossbar stage and the balanced default tables.
 After the masks were balanced and the tie rule changed, ``zero_load`` was
 run again and gave 4,648 routes, every one within 3h+4 and a worst margin
 of 0. ``around_west_region``, ``corner_fallback`` (probe delivered in 16
-cycles), ``adaptive_ring``, ``app_r2_single_flow`` and ``app_hotspot`` were
-run again and pass, and ``express_short`` passes with a worst margin of 3
-over 70,973 express packets. The four 200,000-cycle express measurements,
-``random_adaptive``, ``random_escape`` and the backlogged saturation tests
-were measured before that change and were not run again.
+cycles), ``adaptive_ring``, ``app_r2_single_flow``, ``app_hotspot``,
+``random_adaptive`` and ``random_escape`` were run again and pass, and
+``express_short`` passes with a worst margin of 3 over 70,973 express
+packets. The four 200,000-cycle express measurements and the backlogged
+saturation tests were measured before that change and were not run again.
 
 ``express_bound_seed2`` met the bound with a worst margin of 0 over 710,827
 express packets. ``express_short`` met it with a margin of 2, and
