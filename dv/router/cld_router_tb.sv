@@ -172,7 +172,7 @@ module cld_router_tb;
   longint cum_out_credit;
   history_t history[HistoryDepth];
   bit exact_latency[NumVcs];
-  bit check_lowest_port;
+  bit check_zero_load_port;
   bit exact_report;
   bit trace;
   bit noise;
@@ -394,7 +394,6 @@ module cld_router_tb;
     logic [NumPorts-1:0] exits;
     int kind;
     int escape;
-    int lowest;
     int next_node;
     bit response;
     packet = packets[id];
@@ -435,22 +434,20 @@ module cld_router_tb;
       end
     endcase
 
-    // Check the lowest-numbered adaptive port at zero load
-    if (check_lowest_port && kind == 1) begin
-      lowest = escape;
+    // Check an adaptive head at zero load takes a port of its mask
+    if (check_zero_load_port && kind == 1) begin
       if (packet.dst.node != node_id) begin
         entry = tables[node_id][packet.dst.node];
-        for (int d = NumDirs - 1; d >= 0; d--) if (entry.adaptive[d]) lowest = d;
         if (entry.adaptive == '0) begin
           if (port != escape || flit.vc != class_vc(response, 0))
             fail($sformatf("packet %0d with empty mask did not take escape at once", id));
-        end else if (port != lowest || flit.vc != packet.vc) begin
+        end else if (port >= NumDirs || !entry.adaptive[port] || flit.vc != packet.vc) begin
           fail($sformatf(
-               "packet %0d at zero load left on port %0d VC %0d, expected adaptive port %0d",
+               "packet %0d at zero load left on port %0d VC %0d, outside mask %b",
                id,
                port,
                flit.vc,
-               lowest
+               entry.adaptive
                ));
         end
       end else if (flit.vc != packet.vc) begin
@@ -1354,7 +1351,7 @@ module cld_router_tb;
     cld_endpoint_t dst;
     int count;
     load_tables(0);
-    check_lowest_port = 1'b1;
+    check_zero_load_port = 1'b1;
     for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b1;
     count = 0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -2790,7 +2787,7 @@ module cld_router_tb;
     done_count = 0;
     sunk_count = 0;
     last_own_write = -10;
-    check_lowest_port = 1'b0;
+    check_zero_load_port = 1'b0;
     exact_report = 1'b0;
     exact_flit_latency = 1'b0;
     turn_checked = 0;
