@@ -13,6 +13,10 @@ fall-back at once only when every adaptive VC is held. The reviewer had the
 requirements, the specification and the proposals, and no RTL. Only the
 express ordering ships, and the other two changes were measured on copies
 and dropped (see :doc:`verification_mesh`).
+Findings T1 and T2 came from a review of the registered configuration, status
+and reset trees, made with the requirements, the specification and the
+proposal, and no RTL. The reviewer found no fault in the drain, error-report,
+interrupt or reset-release rules.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -290,3 +294,26 @@ and dropped (see :doc:`verification_mesh`).
      - medium
      - The proposed rule was not adopted.
      - the unchanged router tests
+   * - T1
+     - A region wrapper takes its configuration request and reset from the
+       node stage at the region's origin. The west region's access points
+       at its north end are then 3.5 tiles from that stage, and those of the
+       center region 2.5 tiles, against the two tiles that the link budget
+       of the tree assumes.
+     - low
+     - A region wrapper takes request and reset from the node stage in the
+       middle of its region, which is placed there and is at most two tiles
+       from every access point of the default and small regions. Larger
+       regions would need ports per access point on the wrapper.
+     - No run measures the hop length. ``cfg/*`` checks that every node
+       stage leaves reset with ``cld_cfg`` and gets the same request.
+   * - T2
+     - The proposal said that injection resumes D cycles after the PREADY
+       cycle of the write that clears DRAIN. DRAIN is clear from the next
+       cycle and needs D more to reach the nodes, so it is D+1.
+     - low
+     - :doc:`registers` gives the D+1 cycles once, in Draining and table
+       writes.
+     - Every ``cfg`` test checks the request at each node, DRAIN included,
+       against the one ``cld_cfg`` drove D cycles earlier. A top-level check of the first injection is planned
+       (:doc:`known_issues`).

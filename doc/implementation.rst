@@ -28,19 +28,17 @@ cycle that the receiving side keeps for itself. The budgets are set in
      - Maximum delay
      - Minimum delay
      - Reason
-   * - Mesh link, access-point link, configuration bus, reset
+   * - Mesh link, access-point link, configuration tree, reset
      - 15% of the period (312 ps)
      - 40 ps in, 0 ps out
-     - A link is wire only from an output register to an input register
-   * - Local link into a router, node status into ``cld_cfg``
+     - A link is wire only from an output register to an input register. A
+       hop of the configuration tree spans at most two tiles, and so does
+       each reset release.
+   * - Local link into a router
      - 30% (625 ps)
      - 40 ps
      - The router reads its own table for a local packet before its input
-       register, and the node status passes the combining gates of its node
-   * - Output of ``cld_node_status``
-     - 70% (1,458 ps)
-     - 0 ps
-     - The combining must finish within the 30% that ``cld_cfg`` allows
+       register
    * - Tile AXI and AXI-Stream, region AXI, access-point stream, APB
      - 30% (625 ps network, 500 ps tile)
      - 40 ps in, 0 ps out
@@ -133,6 +131,33 @@ each instance, so paths from them are false. The receive TDEST node bits of
 ``cld_ni_stream`` copy the node strap, so they are constant too, and the
 timing run names them instead of timing them.
 
+Configuration tree and reset release
+------------------------------------
+
+The configuration tree (:doc:`registers`, Configuration tree) is placed as an
+H-tree with its root in the middle of the die. Hops between stage middles are
+one tile from a quad to its nodes, two tiles from a quarter to its quads and
+four tiles from the root to a quarter, which the repeaters split in two. A
+node stage under a region has no router beside it, so it is placed in the
+region. The region wrappers take their request and reset from the node stage
+in the middle of their region, which is at most two tiles from every access
+point of the default and small regions. A region longer than four tiles or
+wider than two would need request and reset ports per access point on its
+wrapper.
+
+Each stage holds one ``cld_rst_stage`` register, which is cleared by the
+release from its parent and loads a 1. An assertion of ``rst_noc_n``
+therefore passes every stage through the clear pins without a clock, and
+the release moves one stage per cycle. Each release drives only the clear
+pins of the next stages and of its own stage over one hop, and the node
+stage's release drives the reset of the router, interfaces and wrapper beside
+it, so every recovery path lies within one hop and is timed like a link.
+
+At 8x8 the tree has 89 stages of about 140 registers each (a 61-bit request,
+a 74-bit status and a reset register). The extra access cycles make a full
+load of the default routing tables over APB take about 44,000 network cycles
+instead of about 19,000.
+
 Clock crossings
 ---------------
 
@@ -151,8 +176,10 @@ Block synthesis
 read into Yosys with its hierarchy kept, every timed block is emptied, and the
 run fails if any gate, register or operator is left between the blocks. The
 reset synchronizer of each top is allowed there, because it only drives the
-resets that every block times as an input. The per-node combining of status
-for ``cld_cfg`` sits in ``cld_node_status`` for this reason.
+resets that every block times as an input. The stages of the configuration
+tree, which combine the status of the nodes for ``cld_cfg`` and carry the
+request and the reset release, are blocks of their own (``cld_node_status``
+and ``cld_cfg_stage``) for this reason. ``cld_cfg_tree`` only places them.
 
 It then synthesizes each block in turn at full size with the default
 configuration and times its netlist at the slow corner without wires. The

@@ -108,7 +108,10 @@ After the network reset the DRAIN bit is set and the routing tables are
 empty, so no request leaves any interface. Tile ports accept requests, which
 wait inside the interfaces. Software loads the routing table of every router
 over APB, optionally changes the access-point tables, express settings and
-latency thresholds, and then clears DRAIN. Traffic starts on the next cycle.
+latency thresholds, and then clears DRAIN. Traffic starts once the cleared
+DRAIN has passed the configuration tree, in the (D+1)th cycle after the
+PREADY cycle of that write, where D is the depth of the tree (5 at 8x8, see
+:doc:`registers`, Configuration tree).
 
 To change a routing or access-point table later, you set DRAIN, poll
 STATUS.DRAINED until it reads 1, write the tables, and clear DRAIN. Table
@@ -249,7 +252,11 @@ Resets
 ------
 
 Both resets are asserted asynchronously and released synchronously inside the
-block. A port never accepts a transfer while the logic behind it is in reset.
+block. The network reset is released through a synchronizer and then one
+register per level of the configuration tree, so ``cld_cfg``, every router,
+every interface and every region wrapper leave reset in the same cycle, D+2
+or D+3 network cycles after ``rst_noc_n`` rises. A port never accepts a
+transfer while the logic behind it is in reset.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -404,4 +411,5 @@ Interrupt
 ``irq_o`` is the OR of the enabled bits of IRQ_STATUS. The route-error and
 unroutable-destination bits are set by every event that reaches their log,
 including events that only set the log's overflow flag. The latency bit
-follows the OR of every interface's LAT_STATUS.
+follows the OR of every interface's LAT_STATUS, D cycles late, and falls by
+the PREADY cycle of the write that clears the last LAT_STATUS bit.

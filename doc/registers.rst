@@ -4,7 +4,7 @@ Registers
 You configure the network through one APB4 slave port on the network clock
 (``clk_noc``). The port is served by ``cld_cfg``, which holds the global
 registers itself and reaches the registers inside every router and initiator
-interface over a configuration bus. Registers are 32 bits wide and word
+interface over a registered configuration tree (see Configuration tree). Registers are 32 bits wide and word
 aligned. The C header ``sw/cld_regs.h`` describes the whole map for software.
 
 Address map
@@ -35,9 +35,12 @@ mesh. A read that completes with PSLVERR returns 0.
 APB transfers
 -------------
 
-Every transfer takes the same time. It has one setup cycle and five access
-cycles, with PREADY high in the fifth access cycle, so the port inserts four
-wait states. PREADY, PRDATA and PSLVERR are driven from registers. PRDATA is 0
+Every transfer takes the same time. It has one setup cycle and 3+2D access
+cycles, with PREADY high in the last access cycle, where D is the depth of
+the configuration tree. In the default 8x8 configuration D is 5, so a
+transfer has 13 access cycles and the port inserts 12 wait states. In the
+4x4 configuration (``CldSmallCfg``) D is 3 and a transfer has 9 access
+cycles. PREADY, PRDATA and PSLVERR are driven from registers. PRDATA is 0
 outside the PREADY cycle and on writes. PSTRB and PPROT are ignored, and every
 write updates the whole register.
 
@@ -53,8 +56,8 @@ The moment at which a transfer takes effect depends on its target.
    * - Global register, write
      - The register changes at the end of the PREADY cycle
    * - Node register
-     - The request is on the configuration bus in the first access cycle, and
-       the node acts at its end
+     - The request leaves ``cld_cfg`` in the first access cycle and reaches
+       every node in access cycle D+1, and the node acts at its end
 
 A write to a read-only global register is ignored and completes without
 PSLVERR. Note that a read issued in the cycle after a write's PREADY cycle
@@ -300,21 +303,24 @@ access-point tables, you take these steps:
 #. Write 1 to CTRL.
 #. Read STATUS until DRAINED is 1.
 #. Write the TABLE and AP_TABLE entries.
-#. Write 0 to CTRL. Traffic resumes in the next cycle.
+#. Write 0 to CTRL. The nodes see DRAIN clear, and may inject again, from
+   the (D+1)th cycle after the write's PREADY cycle.
 
 A write to a node offset from 0x000 to 0x3FF or from 0x800 to 0xFFF is
 refused with PSLVERR unless STATUS.DRAINED is 1 in the transfer's setup cycle.
 A refused write never reaches the configuration bus. Reads of these offsets,
 and writes to the other node registers, are always allowed.
 
-DRAINED is built from a snapshot of the nodes' idle signals that is taken only
-after DRAIN has had time to reach every node. A snapshot from before, when an
-interface may still have started a packet, never counts. The exact rule, which
-a testbench can check cycle by cycle, is this. STATUS.DRAINED is 1 in cycle c
-if and only if CTRL.DRAIN is 1 in each of the cycles c-4 to c and every node's
-idle signal is high in cycle c-2. DRAINED therefore drops in the cycle in which
-DRAIN is cleared, and it reads 1 no earlier than the fifth cycle after a write
-sets DRAIN.
+DRAINED is built from the nodes' idle signals, which return through the
+configuration tree D cycles late, and it counts them only once DRAIN has had
+time to reach every node. An idle signal from before, when an interface may
+still have started a packet, never counts. The exact rule, which a testbench
+can check cycle by cycle, is this. STATUS.DRAINED is 1 in cycle c if and only
+if CTRL.DRAIN is 1 in each of the cycles c-(2D+2) to c and every node's idle
+signal is high in cycle c-D. At 8x8 these are the cycles c-12 to c and the
+cycle c-5. DRAINED therefore drops in the cycle in which DRAIN is cleared,
+and it reads 1 no earlier than the (2D+3)th cycle after the PREADY cycle of a
+write that sets DRAIN.
 
 Error logs
 ----------
@@ -323,7 +329,9 @@ A router reports a route error when it sinks a packet at an unroutable entry.
 An initiator interface reports an unroutable destination when it answers a
 request with DECERR because its router has no valid entry for the
 destination. Each report is a one-cycle pulse, and several nodes can report
-in one cycle. Each log handles the reports of one cycle as follows:
+in one cycle. The reports travel to ``cld_cfg`` through the configuration
+tree, and every node is at the same depth, so the reports of one cycle arrive
+together. Each log handles the reports of one cycle as follows:
 
 * If the log is empty, it takes the report of the lowest-numbered node and
   sets overflow when other nodes reported in the same cycle.
@@ -335,7 +343,7 @@ else that of its lowest-numbered access point, and the other reports count as
 reports of other nodes, so an empty log takes the node's report and sets
 overflow.
 
-A report reaches its log at the end of the second cycle after its pulse. Any
+A report reaches its log at the end of the Dth cycle after its pulse. Any
 write to ROUTE_ERR or UNROUTE clears that log at the end of the write's PREADY
 cycle. A report that reaches the log in that same cycle is logged after the
 clear.
@@ -345,15 +353,124 @@ Interrupt
 
 ``irq_o`` is a registered level. In each cycle it equals the OR of
 IRQ_STATUS AND IRQ_ENABLE in the cycle before. The latency bit of IRQ_STATUS
-follows the OR of the interfaces' interrupt outputs two cycles later.
+follows the OR of the interfaces' interrupt outputs D cycles later, both when
+it rises and when it falls. An interface clears LAT_STATUS at the end of
+access cycle D+1 of the write, so the latency bit falls in the last cycle
+before that write's PREADY cycle and ``irq_o`` falls in the PREADY cycle, if
+no other interface holds its interrupt. A read that follows the write sees
+the bit clear.
 
-Configuration bus
------------------
+Configuration tree
+------------------
 
-This section is for the designers of units that own node registers. The bus
-uses ``cld_pkg::cld_cfgbus_req_t`` and ``cld_pkg::cld_cfgbus_rsp_t``.
-``cld_cfg`` drives one registered request to every node, and each node returns
-its own response.
+``cld_cfg`` reaches the nodes through a quad tree of registered stages, and
+every node is a leaf at the same depth D. The tree carries the request out
+to the nodes and the combined status of the nodes back to ``cld_cfg``, one
+register per level each way, and it also carries the release of the network
+reset. No register-to-register hop of the tree is longer than two tiles.
+
+.. list-table:: Levels of the tree
+   :header-rows: 1
+
+   * - Level
+     - Stage
+     - Covers
+     - Placed at
+   * - 0
+     - Node stage (``cld_node_status``), at every node position
+     - One node
+     - Beside the router, or in the region for a position under a region
+   * - 1
+     - Quad (``cld_cfg_stage``)
+     - 2x2 node positions
+     - Middle of the quad
+   * - 2
+     - Quarter (``cld_cfg_stage``), in meshes wider or taller than 4
+     - 4x4 node positions
+     - Middle of the quarter
+   * - top
+     - Root (``cld_cfg_stage``)
+     - The whole mesh
+     - Middle of the die, beside ``cld_cfg``
+   * - between root and quarter
+     - Repeater (``cld_cfg_stage`` with one child), on each of the four
+       four-tile hops
+     - One quarter
+     - Half way between the middle of the die and the quarter
+
+A stage at level k covers the node positions x from bx·2^k to bx·2^k+2^k-1
+and y from by·2^k to by·2^k+2^k-1. Its children are, in this order, the
+south-west, south-east, north-west and north-east blocks of the level below,
+and a child outside the mesh is tied to an idle status.
+
+.. list-table:: Tree depth D
+   :header-rows: 1
+
+   * - Configuration
+     - Mesh
+     - Stages from ``cld_cfg`` to a node
+     - D
+     - Access cycles
+   * - ``CldDefaultCfg``
+     - 8x8
+     - Root, repeater, quarter, quad, node
+     - 5
+     - 13
+   * - ``CldSmallCfg``
+     - 4x4
+     - Root, quad, node
+     - 3
+     - 9
+   * - Gate-level test
+     - 2x1
+     - Root, node
+     - 2
+     - 7
+
+The quads of the 8x8 mesh hold these nodes, in child order, where an
+asterisk marks a position under a region. The quarters are the 4x4 corners of
+the mesh, each of four quads.
+
+.. list-table:: Quads of the 8x8 mesh
+   :header-rows: 1
+
+   * - y of the quad
+     - x 0 and 1
+     - x 2 and 3
+     - x 4 and 5
+     - x 6 and 7
+   * - 0 and 1
+     - 0, 1, 8, 9
+     - 2, 3, 10, 11
+     - 4, 5, 12, 13
+     - 6, 7, 14, 15
+   * - 2 and 3
+     - 16*, 17, 24*, 25
+     - 18, 19, 26, 27*
+     - 20, 21, 28*, 29
+     - 22, 23, 30, 31
+   * - 4 and 5
+     - 32*, 33, 40*, 41
+     - 34, 35*, 42, 43
+     - 36*, 37, 44, 45
+     - 38, 39, 46, 47
+   * - 6 and 7
+     - 48, 49, 56, 57
+     - 50, 51, 58, 59
+     - 52, 53, 60, 61
+     - 54, 55, 62, 63
+
+In the 4x4 mesh the quads are 0, 1, 4, 5*, then 2, 3, 6*, 7, then 8, 9*,
+12, 13, then 10*, 11, 14, 15, and they are the root's children.
+
+Request
+~~~~~~~
+
+The request uses ``cld_pkg::cld_cfgbus_req_t``. ``cld_cfg`` drives it from
+registers, and every stage registers all of its fields in every cycle, so
+each node sees exactly the request that ``cld_cfg`` drove D cycles before.
+In reset a stage holds valid 0, drain 1, patience 4 and zeros elsewhere,
+which is what ``cld_cfg`` drives during its own reset.
 
 .. list-table:: Request fields
    :header-rows: 1
@@ -379,9 +496,8 @@ A unit that decodes the access answers in the cycle after ``valid``, with
 ``ack`` set, ``err`` set if it refuses the access, and ``rdata`` (0 on
 writes). The interface units take this answer register from
 ``cld_cfgbus_answer``. In every other cycle, and for accesses it does not
-decode, a unit drives all zeros. At most one unit answers an access.
-``cld_cfg`` ORs the responses through two register levels and turns a missing
-``ack`` or a set ``err`` into PSLVERR.
+decode, a unit drives all zeros. At most one unit answers an access, and a
+missing ``ack`` or a set ``err`` becomes PSLVERR.
 
 A TABLE write is taken by the owning router (``node`` equal to its own id)
 and, in the same cycle, by each neighbour that keeps a copy of that router's
@@ -389,16 +505,64 @@ table. Only the owner answers.
 
 Every node samples ``drain`` each cycle, and its idle signal includes having
 seen it. If a node started a packet before it saw ``drain``, its idle signal
-must be low by the second cycle after ``drain`` rises, because DRAINED trusts
-snapshots from that cycle on.
+must be low by the second cycle after ``drain`` rises at the node, because
+DRAINED trusts idle signals from that cycle on.
+
+Status
+~~~~~~
+
+The status uses ``cld_pkg::cld_cfg_status_t``. A node stage combines the
+units of its node and registers the result. Every other stage combines its
+children and registers the result.
+
+.. list-table:: Status fields and how a stage combines them
+   :header-rows: 1
+
+   * - Field
+     - Combined by
+   * - ``rsp`` (``ack``, ``err``, ``rdata``)
+     - OR
+   * - ``idle``
+     - AND
+   * - ``irq``
+     - OR
+   * - ``route_err``, ``route_err_multiple``
+     - The valid report with the lowest node number, with ``multiple`` set
+       when two or more inputs were valid or any input had ``multiple`` set
+   * - ``unroute``, ``unroute_multiple``
+     - As ``route_err``
+
+The node stage takes the answers of the router, the tile endpoint and the
+access points of its node, the AND of their idle signals, the OR of the
+interrupts of the tile endpoint and the access points, and the router's
+route error. Its unroutable report is the tile endpoint's, or else that of
+its lowest-numbered access point, and ``unroute_multiple`` is set when more
+than one of them reported. A node stage under a region has all these inputs
+tied to an idle node.
+
+Because every stage keeps the report of the lowest node, the report that
+reaches the log is the lowest-numbered report of its cycle wherever two
+reports meet. For example, node 2 is logged over node 8 although they meet
+in a quarter in which node 8's quad is the first child.
 
 Reset
 -----
 
-``rst_noc_n`` resets every register in this document. While it is asserted
-the APB port keeps PREADY low and accepts nothing. A transfer whose setup
-cycle is the first cycle after the reset is served normally. A reset during
-a transfer abandons it, and the master must start it again.
+``rst_noc_n`` resets every register in this document. It is asserted
+asynchronously in every node and in ``cld_cfg``. Its release passes a
+two-flop synchronizer and then one register per level of the configuration
+tree, so ``cld_cfg``, every router, every interface and every region wrapper
+leave reset in the same cycle, D+2 cycles after ``rst_noc_n`` rises, or D+3
+when the synchronizer's first flop resolves late. ``cld_cfg`` passes its own
+chain of D reset registers to stay in step with the nodes.
+
+While ``cld_cfg`` is in reset the APB port keeps PREADY low and accepts
+nothing. A transfer whose setup cycle falls while the reset is still being
+released is held in its access phase and served once ``cld_cfg`` leaves
+reset. A transfer whose setup cycle is the first cycle after the reset is
+served normally, and its request reaches the nodes after they have left
+reset. A reset during a transfer abandons it, and the master must start it
+again.
 
 Register header
 ---------------
