@@ -228,7 +228,7 @@ package cld_pkg;
   } cld_pkt_type_e;
 
   typedef enum logic [1:0] {
-    RespOkay = 2'b00,
+    RespOkay   = 2'b00,
     RespExOkay = 2'b01,
     RespSlvErr = 2'b10,
     RespDecErr = 2'b11
@@ -509,6 +509,68 @@ package cld_pkg;
     cld_endpoint_t dst;
   } cld_unroute_t;
 
+  // Combined status returned through the configuration tree
+  typedef struct packed {
+    cld_cfgbus_rsp_t rsp;
+    logic idle;
+    logic irq;
+    cld_route_err_t route_err;
+    logic route_err_multiple;
+    cld_unroute_t unroute;
+    logic unroute_multiple;
+  } cld_cfg_status_t;
+
+  // Request held by a tree stage in reset, as cld_cfg drives it during its own reset
+  localparam logic [PatienceWidth-1:0] CfgPatienceReset = 8'd4;
+
+  localparam cld_cfgbus_req_t CfgBusReqReset = '{
+      valid: 1'b0,
+      write: 1'b0,
+      node: '0,
+      offset: '0,
+      wdata: '0,
+      drain: 1'b1,
+      patience: CfgPatienceReset
+  };
+
+  // Status of a tree input with nothing behind it
+  localparam cld_cfg_status_t CfgStatusIdle = '{
+      rsp: '0,
+      idle: 1'b1,
+      irq: 1'b0,
+      route_err: '0,
+      route_err_multiple: 1'b0,
+      unroute: '0,
+      unroute_multiple: 1'b0
+  };
+
+  // Merge two statuses of one cycle
+  // Each log keeps the valid report of the lower node and flags any second report, so the
+  // report that reaches cld_cfg is the lowest-numbered one of its cycle wherever they met.
+  function automatic cld_cfg_status_t cfg_status_merge(cld_cfg_status_t a, cld_cfg_status_t b);
+    cld_cfg_status_t merged;
+    merged.rsp = a.rsp | b.rsp;
+    merged.idle = a.idle & b.idle;
+    merged.irq = a.irq | b.irq;
+
+    merged.route_err_multiple = a.route_err_multiple | b.route_err_multiple |
+        (a.route_err.valid & b.route_err.valid);
+    if (b.route_err.valid && (!a.route_err.valid || b.route_err.node < a.route_err.node)) begin
+      merged.route_err = b.route_err;
+    end else begin
+      merged.route_err = a.route_err;
+    end
+
+    merged.unroute_multiple = a.unroute_multiple | b.unroute_multiple |
+        (a.unroute.valid & b.unroute.valid);
+    if (b.unroute.valid && (!a.unroute.valid || b.unroute.node < a.unroute.node)) begin
+      merged.unroute = b.unroute;
+    end else begin
+      merged.unroute = a.unroute;
+    end
+    return merged;
+  endfunction
+
   // Topology helpers, evaluated at elaboration only
 
   function automatic int num_nodes(cld_cfg_t cfg);
@@ -768,6 +830,25 @@ package cld_pkg;
       end
     end
     return mask;
+  endfunction
+
+  // Levels of the configuration tree above the nodes: the root's block covers the mesh
+  function automatic int cfg_tree_levels(cld_cfg_t cfg);
+    int levels;
+    levels = 1;
+    while ((1 << levels) < int'(cfg.mesh_x) || (1 << levels) < int'(cfg.mesh_y)) levels++;
+    return levels;
+  endfunction
+
+  // Quarters hang from the root through a repeater, because that hop spans four tiles
+  function automatic bit cfg_tree_repeaters(cld_cfg_t cfg);
+    return cfg_tree_levels(cfg) >= 3;
+  endfunction
+
+  // Registers from the request register of cld_cfg to the units of a node, and from a unit's
+  // answer register to cld_cfg
+  function automatic int cfg_tree_depth(cld_cfg_t cfg);
+    return cfg_tree_levels(cfg) + 1 + (cfg_tree_repeaters(cfg) ? 1 : 0);
   endfunction
 
   function automatic int clog2_min1(int value);
