@@ -10,17 +10,18 @@ module cld_cfg_harness
 
   localparam int Nodes = num_nodes(CFG);
   localparam int HalfPeriod = 1042;
-  localparam int History = 16;
-  localparam int WatchdogCycles = 400000;
-  localparam int ApbTimeout = 20;
+  localparam int History = 32;
+  localparam int WatchdogCycles = 800000;
+  localparam int ApbTimeout = 40;
   localparam int ErrorPrintLimit = 30;
 
-  // Timing from the register map
-  localparam int AccessCycles = 5;
-  localparam int SnapshotAge = 2;
-  localparam int DrainCycles = 5;
-  localparam int EventDelay = 2;
-  localparam int LatencyDelay = 2;
+  // Timing from the register map, for the tree depth of the configuration
+  localparam int TreeDepth = (CFG.mesh_x > 4 || CFG.mesh_y > 4) ? 5 : 3;
+  localparam int AccessCycles = 3 + 2 * TreeDepth;
+  localparam int SnapshotAge = TreeDepth;
+  localparam int DrainCycles = 2 * TreeDepth + 3;
+  localparam int EventDelay = TreeDepth;
+  localparam int LatencyDelay = TreeDepth;
 
   // Global register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -50,6 +51,12 @@ module cld_cfg_harness
   cld_apb_req_t apb_req;
   cld_apb_rsp_t apb_rsp;
   cld_cfgbus_req_t cfg_req;
+  cld_cfg_status_t root_status;
+  logic [Nodes-1:0] tree_rst_n;
+  cld_cfgbus_req_t [Nodes-1:0] tree_req;
+  cld_cfg_status_t [Nodes-1:0] node_status;
+  logic [Nodes-1:0] node_rst_n;
+  cld_cfgbus_req_t [Nodes-1:0] node_req;
   cld_cfgbus_rsp_t [Nodes-1:0] cfg_rsp;
   logic [Nodes-1:0] node_idle;
   cld_route_err_t [Nodes-1:0] route_err;
@@ -58,6 +65,8 @@ module cld_cfg_harness
   logic [Nodes-1:0] node_irq;
   logic irq;
 
+  // The unit with its tree and node stages. The model drives the node units' side, so a
+  // second report of one node enters as an access-point report.
   cld_cfg #(
       .CFG(CFG),
       .apb_req_t(cld_apb_req_t),
@@ -68,14 +77,61 @@ module cld_cfg_harness
       .apb_req_i(apb_req),
       .apb_rsp_o(apb_rsp),
       .cfg_req_o(cfg_req),
-      .cfg_rsp_i(cfg_rsp),
-      .node_idle_i(node_idle),
-      .route_err_i(route_err),
-      .unroute_i(unroute),
-      .unroute_multiple_i(unroute_multiple),
-      .node_irq_i(node_irq),
+      .status_i(root_status),
       .irq_o(irq)
   );
+
+  cld_cfg_tree #(
+      .CFG(CFG)
+  ) u_tree (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_req_i(cfg_req),
+      .status_o(root_status),
+      .node_rst_no(tree_rst_n),
+      .node_cfg_req_o(tree_req),
+      .node_status_i(node_status)
+  );
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_node
+    cld_unroute_t second;
+
+    assign second = unroute_multiple[n] ? unroute[n] : '0;
+
+    cld_node_status #(
+        .NUM_APS(1)
+    ) u_status (
+        .clk_i(clk),
+        .rst_ni(tree_rst_n[n]),
+        .ap_mask_i(1'b1),
+        .cfg_req_i(tree_req[n]),
+        .status_o(node_status[n]),
+        .rst_no(node_rst_n[n]),
+        .cfg_req_o(node_req[n]),
+        .router_cfg_rsp_i(cfg_rsp[n]),
+        .router_idle_i(node_idle[n]),
+        .router_route_err_i(route_err[n]),
+        .ni_cfg_rsp_i('0),
+        .ni_idle_i(1'b1),
+        .ni_unroute_i(unroute[n]),
+        .ni_irq_i(node_irq[n]),
+        .ap_cfg_rsp_i('0),
+        .ap_idle_i(1'b1),
+        .ap_unroute_i(second),
+        .ap_irq_i(1'b0)
+    );
+  end
+
+  // Release of the reset as the register map gives it, TreeDepth edges after the input
+  logic [TreeDepth-1:0] release_q;
+  logic rst_released;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_q <= '0;
+    else release_q <= {release_q[TreeDepth-2:0], 1'b1};
+  end
+
+  assign rst_released = release_q[TreeDepth-1];
 
   initial begin
     string which;
@@ -236,15 +292,17 @@ module cld_cfg_harness
     end else begin
       cld_cfgbus_rsp_t [Nodes-1:0] answer;
       answer = '0;
-      if (cfg_req.valid && int'(cfg_req.node) < Nodes) begin
-        logic err;
-        logic [31:0] rdata;
-        if (node_answer(
-                int'(cfg_req.node), cfg_req.write, cfg_req.offset, cfg_req.wdata, err, rdata
-            )) begin
-          answer[cfg_req.node].ack   = 1'b1;
-          answer[cfg_req.node].err   = err;
-          answer[cfg_req.node].rdata = rdata;
+      for (int n = 0; n < Nodes; n++) begin
+        if (node_req[n].valid && int'(node_req[n].node) == n) begin
+          logic err;
+          logic [31:0] rdata;
+          if (node_answer(
+                  n, node_req[n].write, node_req[n].offset, node_req[n].wdata, err, rdata
+              )) begin
+            answer[n].ack   = 1'b1;
+            answer[n].err   = err;
+            answer[n].rdata = rdata;
+          end
         end
       end
       cfg_rsp <= answer;
@@ -308,6 +366,9 @@ module cld_cfg_harness
   endfunction
 
   // Predict DRAINED in cycle c
+  cld_cfgbus_req_t req_hist[History];
+  int run_cycles;
+
   function automatic bit model_drained(longint c);
     for (int back = 0; back < DrainCycles; back++) begin
       if (c - back < 0 || !drain_hist[slot(c-back)]) return 1'b0;
@@ -413,7 +474,27 @@ module cld_cfg_harness
       longint c;
       c = cycle;
 
-      if (!rst_n) begin
+      // Every node leaves reset in the cycle that cld_cfg does
+      for (int n = 0; n < Nodes && c > 0; n++) begin
+        if (node_rst_n[n] !== rst_released) begin
+          report($sformatf(
+                 "node %0d reset %b while the unit's is %b", n, node_rst_n[n], rst_released));
+        end
+      end
+
+      // Every node gets the request of TreeDepth cycles ago
+      req_hist[slot(c)] = cfg_req;
+      run_cycles = rst_n ? run_cycles + 1 : 0;
+      if (run_cycles > 2 * TreeDepth) begin
+        for (int n = 0; n < Nodes; n++) begin
+          if (node_req[n] !== req_hist[slot(c-TreeDepth)]) begin
+            report($sformatf(
+                   "node %0d request differs from the root's %0d cycles earlier", n, TreeDepth));
+          end
+        end
+      end
+
+      if (!rst_released) begin
         // Clear the model in reset
         model_reset();
         drain_hist[slot(c)] = 1'b0;
@@ -462,7 +543,7 @@ module cld_cfg_harness
         end
 
         // Take the node answer one cycle after the request
-        if (tr_active && tr_kind == AccessNode && c == tr_setup + 2) begin
+        if (tr_active && tr_kind == AccessNode && c == tr_setup + 2 + TreeDepth) begin
           cld_cfgbus_rsp_t merged;
           merged = '0;
           for (int n = 0; n < Nodes; n++) merged |= cfg_rsp[n];
@@ -652,6 +733,17 @@ module cld_cfg_harness
     end
     apb_req = '0;
     rst_n   = 1'b1;
+    wait_release();
+  endtask
+
+  // Wait out the reset release stages, checking that the port stays closed
+  task automatic wait_release();
+    while (rst_released !== 1'b1) begin
+      @(negedge clk);
+      if (apb_rsp.pready !== 1'b0) report("PREADY while the reset is released");
+      @(posedge clk);
+      #1;
+    end
   endtask
 
   // Wait until STATUS.DRAINED reads 1
@@ -911,7 +1003,7 @@ module cld_cfg_harness
       idle_cycles(1);
       route_err = '0;
       unroute   = '0;
-      idle_cycles(4);
+      idle_cycles(EventDelay + 2);
       reg_read(header_addr("CLD_ROUTE_ERR"), rdata);
       if (header_field(
               rdata, "CLD_ROUTE_ERR_VALID"
@@ -1131,7 +1223,7 @@ module cld_cfg_harness
 
     $display("%s: table writes with one node busy", NAME);
     node_idle[Nodes-1] = 1'b0;
-    idle_cycles(4);
+    idle_cycles(SnapshotAge + 2);
     writes_before = bus_writes[node];
     reg_write(node_addr(node, 4), 32'h456, 1'b1);
     reg_write(node_addr(node, 'h3fc), 32'h456, 1'b1);
@@ -1165,7 +1257,7 @@ module cld_cfg_harness
 
     $display("%s: reading STATUS right after DRAIN is set, every node idle", NAME);
     node_idle = '1;
-    for (int gap = 0; gap <= 8; gap++) begin
+    for (int gap = 0; gap <= DrainCycles + 2; gap++) begin
       reg_write(12'(RegCtrl), 32'h0);
       reg_check(12'(RegStatus), 32'h0, "STATUS with DRAIN clear");
       reg_write(12'(RegCtrl), 32'h1);
@@ -1185,9 +1277,11 @@ module cld_cfg_harness
       reg_write(12'(RegCtrl), 32'h0);
       fork
         begin
-          // The node drops idle two cycles after it first sees DRAIN
+          // The node drops idle two cycles after it first sees DRAIN, once the clear before
+          // has reached it
           @(negedge clk);
-          while (!cfg_req.drain) @(negedge clk);
+          while (node_req[racing].drain) @(negedge clk);
+          while (!node_req[racing].drain) @(negedge clk);
           @(posedge clk);
           #1;
           @(posedge clk);
@@ -1314,7 +1408,7 @@ module cld_cfg_harness
     reg_write(12'(RegIrqEnable), 32'h7);
     pulse_route('{last});
     pulse_unroute('{3});
-    idle_cycles(4);
+    idle_cycles(EventDelay + 2);
     reg_read(12'(RegRouteErr), rdata);
     if (rdata[1:0] != 2'b01 || rdata[7:2] != 6'(last)) report("ROUTE_ERR after one event");
     reg_read(12'(RegUnroute), rdata);
@@ -1324,7 +1418,7 @@ module cld_cfg_harness
 
     $display("%s: repeated events set overflow", NAME);
     pulse_route('{1});
-    idle_cycles(4);
+    idle_cycles(EventDelay + 2);
     reg_read(12'(RegRouteErr), rdata);
     if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'(last)) report("ROUTE_ERR after a repeat");
 
@@ -1342,16 +1436,43 @@ module cld_cfg_harness
     $display("%s: simultaneous events log the lowest node", NAME);
     pulse_route('{last, 2, 0});
     pulse_unroute('{last, 1});
-    idle_cycles(4);
+    idle_cycles(EventDelay + 2);
     reg_read(12'(RegRouteErr), rdata);
     if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'd0) report("ROUTE_ERR after simultaneous events");
     reg_read(12'(RegUnroute), rdata);
     if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'd1) report("UNROUTE after simultaneous events");
 
+    // Pairs that meet in a quad, in a quarter or at the root, where the lower node sits in
+    // the later child of the stage they meet in
+    $display("%s: two reports that meet in one tree stage", NAME);
+    begin
+      int pairs[$][2];
+      if (Nodes == 64) pairs = '{'{0, 1}, '{11, 2}, '{8, 2}, '{33, 7}, '{12, 3}, '{63, 62}};
+      else pairs = '{'{0, 1}, '{4, 2}, '{13, 7}, '{15, 14}};
+      foreach (pairs[i]) begin
+        int low = (pairs[i][0] < pairs[i][1]) ? pairs[i][0] : pairs[i][1];
+        reg_write(12'(RegRouteErr), 32'h0);
+        reg_write(12'(RegUnroute), 32'h0);
+        pulse_route('{pairs[i][0], pairs[i][1]});
+        pulse_unroute('{pairs[i][0], pairs[i][1]});
+        idle_cycles(EventDelay + 2);
+        reg_read(12'(RegRouteErr), rdata);
+        if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'(low)) begin
+          report($sformatf("ROUTE_ERR %08h after nodes %0d and %0d", rdata, pairs[i][0], pairs[i][1]
+                 ));
+        end
+        reg_read(12'(RegUnroute), rdata);
+        if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'(low)) begin
+          report($sformatf("UNROUTE %08h after nodes %0d and %0d", rdata, pairs[i][0], pairs[i][1]
+                 ));
+        end
+      end
+    end
+
     $display("%s: two reports of one node in one cycle set overflow", NAME);
     reg_write(12'(RegUnroute), 32'h0);
     pulse_unroute('{last}, 1, 1'b1);
-    idle_cycles(4);
+    idle_cycles(EventDelay + 2);
     reg_read(12'(RegUnroute), rdata);
     if (rdata[1:0] != 2'b11 || rdata[7:2] != 6'(last))
       report("UNROUTE after two reports of one node");
@@ -1359,7 +1480,7 @@ module cld_cfg_harness
     $display("%s: events in consecutive cycles", NAME);
     reg_write(12'(RegRouteErr), 32'h0);
     pulse_route('{last}, 3);
-    idle_cycles(4);
+    idle_cycles(EventDelay + 2);
     reg_read(12'(RegRouteErr), rdata);
     if (rdata[1:0] != 2'b11) report("ROUTE_ERR after events in consecutive cycles");
 
@@ -1374,7 +1495,7 @@ module cld_cfg_harness
           pulse_route('{last});
         end
       join
-      idle_cycles(4);
+      idle_cycles(EventDelay + 2);
       reg_read(12'(RegRouteErr), rdata);
       if (rdata[0] != (offset >= 0))
         report($sformatf("ROUTE_ERR valid %0d, clear offset %0d", rdata[0], offset));
@@ -1384,13 +1505,13 @@ module cld_cfg_harness
     reg_write(12'(RegIrqStatus), 32'h7);
     reg_write(12'(RegIrqEnable), 32'h4);
     node_irq[last] = 1'b1;
-    idle_cycles(3);
+    idle_cycles(LatencyDelay + 1);
     reg_check(12'(RegIrqStatus), 32'h4, "IRQ_STATUS with a latency interrupt");
     reg_write(12'(RegIrqStatus), 32'h4);
     reg_check(12'(RegIrqStatus), 32'h4, "latency bit after a write of 1");
     if (irq !== 1'b1) report("irq_o low with a latency interrupt");
     node_irq[last] = 1'b0;
-    idle_cycles(3);
+    idle_cycles(LatencyDelay + 1);
     reg_check(12'(RegIrqStatus), 32'h0, "IRQ_STATUS after the latency interrupt ends");
     reg_write(12'(RegIrqEnable), 32'h0);
   endtask
@@ -1489,6 +1610,7 @@ module cld_cfg_harness
       $asserton;
       idle_cycles(2);
       rst_n = 1'b1;
+      wait_release();
 
       case (test)
         "header": test_header();

@@ -5,8 +5,7 @@ module cld_cfg
 #(
     parameter cld_cfg_t CFG = CldDefaultCfg,
     parameter type apb_req_t = cld_apb_req_t,
-    parameter type apb_rsp_t = cld_apb_rsp_t,
-    localparam int unsigned Nodes = num_nodes(CFG)
+    parameter type apb_rsp_t = cld_apb_rsp_t
 ) (
     input logic clk_i,
     // Assertions sample the reset in disable iff, which is not a second reset use.
@@ -17,32 +16,24 @@ module cld_cfg
     input  apb_req_t apb_req_i,
     output apb_rsp_t apb_rsp_o,
 
-    // Configuration bus
+    // Configuration tree root
     output cld_cfgbus_req_t cfg_req_o,
-    input cld_cfgbus_rsp_t [Nodes-1:0] cfg_rsp_i,
-
-    // Node status and events
-    input logic [Nodes-1:0] node_idle_i,
-    input cld_route_err_t [Nodes-1:0] route_err_i,
-    input cld_unroute_t [Nodes-1:0] unroute_i,
-    input logic [Nodes-1:0] unroute_multiple_i,
-    input logic [Nodes-1:0] node_irq_i,
+    input  cld_cfg_status_t status_i,
 
     output logic irq_o
 );
 
-  // Two registered tree levels of up to eight inputs
-  localparam int unsigned Radix = 8;
-  localparam int unsigned Groups = (Nodes + Radix - 1) / Radix;
-  localparam int unsigned PaddedNodes = Groups * Radix;
+  // Registers between cld_cfg and the units of a node, each way
+  localparam int unsigned TreeDepth = cfg_tree_depth(CFG);
 
   // Access steps from the end of setup to the PREADY cycle
-  localparam int unsigned AccessSteps = 5;
+  localparam int unsigned AccessSteps = 3 + 2 * TreeDepth;
 
-  // Count an idle snapshot only once DRAIN is two cycles old, because a node takes one edge to
-  // sample DRAIN and may register its idle signal once more.
-  localparam int unsigned DrainReach = 2;
-  localparam int unsigned DrainAgeWidth = 2;
+  // Trust the root idle flag only once DRAIN is this many cycles old. DRAIN takes TreeDepth
+  // cycles to reach the nodes, a node that was starting a packet drops its idle flag within
+  // two more, and the flag takes TreeDepth cycles to come back.
+  localparam int unsigned DrainWindow = 2 * TreeDepth + 2;
+  localparam int unsigned DrainAgeWidth = $clog2(DrainWindow + 1);
 
   // Global register map
   localparam int unsigned GlobalIndexWidth = 4;
@@ -57,7 +48,7 @@ module cld_cfg
   localparam logic [GlobalIndexWidth-1:0] IndexUnroute = 4'd8;
 
   localparam logic [RegWidth-1:0] IdValue = 32'hca1d_0100;
-  localparam logic [PatienceWidth-1:0] PatienceReset = 8'd4;
+  localparam logic [PatienceWidth-1:0] PatienceReset = CfgPatienceReset;
   localparam logic [3:0] SpaceGlobal = 4'h0;
   localparam logic [3:0] SpaceNode = 4'h1;
 
@@ -85,24 +76,6 @@ module cld_cfg
     logic overflow;
     logic valid;
   } err_log_t;
-
-  // Keep the lowest-numbered event and flag any other one
-  function automatic err_event_t merge_events(err_event_t [Radix-1:0] events);
-    err_event_t merged;
-    merged = '0;
-    for (int i = 0; i < Radix; i++) begin
-      merged.multiple |= events[i].multiple;
-      if (events[i].valid) begin
-        if (merged.valid) begin
-          merged.multiple = 1'b1;
-        end else begin
-          merged.valid   = 1'b1;
-          merged.payload = events[i].payload;
-        end
-      end
-    end
-    return merged;
-  endfunction
 
   // APB decode
   logic [ApbAddrWidth-1:0] paddr;
@@ -140,35 +113,33 @@ module cld_cfg
   logic drained;
   logic [RegWidth-1:0] global_rdata;
 
-  // Reduction trees
-  logic [PaddedNodes-1:0] idle_padded;
-  logic [PaddedNodes-1:0] irq_padded;
-  logic [Groups-1:0] idle_level1_q;
-  logic [Groups-1:0] irq_level1_q;
-  logic idle_level2_q;
-  logic irq_level2_q;
-  logic snapshot_level1_q;
-  logic snapshot_level2_q;
-  cld_cfgbus_rsp_t [PaddedNodes-1:0] rsp_padded;
-  cld_cfgbus_rsp_t [Groups-1:0] rsp_level1;
-  cld_cfgbus_rsp_t [Groups-1:0] rsp_level1_q;
-  cld_cfgbus_rsp_t rsp_level2;
-  cld_cfgbus_rsp_t rsp_level2_q;
-
   // Error logs
-  err_event_t [NumLogs-1:0][PaddedNodes-1:0] log_events;
-  err_event_t [NumLogs-1:0][Groups-1:0] event_level1_q;
-  err_event_t [NumLogs-1:0] event_level2_q;
+  err_event_t [NumLogs-1:0] log_events;
   err_log_t [NumLogs-1:0] log_q;
   err_log_t [NumLogs-1:0] log_next;
   logic [NumLogs-1:0] log_clear;
 
   logic unused_apb;
 
-  // Two tree levels cover the largest mesh
-  if (Groups > Radix) begin : g_too_many_nodes
-    $error("cld_cfg: more nodes than two tree levels cover");
+  // Reset release
+  // The release passes as many stages as it does on its way to the nodes, so this block and
+  // every node leave reset in the same cycle.
+  // verilator lint_off SYNCASYNCNET
+  logic [TreeDepth:0] rst_chain_n;
+  logic rst_cfg_n;
+  // verilator lint_on SYNCASYNCNET
+
+  assign rst_chain_n[0] = rst_ni;
+
+  for (genvar stage = 0; stage < TreeDepth; stage++) begin : g_rst_stage
+    cld_rst_stage u_rst_stage (
+        .clk_i (clk_i),
+        .rst_ni(rst_chain_n[stage]),
+        .rst_no(rst_chain_n[stage+1])
+    );
   end
+
+  assign rst_cfg_n = rst_chain_n[TreeDepth];
 
   // Decode the address in the setup phase
   assign paddr = apb_req_i.paddr;
@@ -190,8 +161,8 @@ module cld_cfg
   assign unused_apb = ^{apb_req_i.pprot, apb_req_i.pstrb};
 
   // Track the access through its fixed number of steps
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       step_q <= '0;
     end else begin
       step_q <= {step_q[AccessSteps-3:0], setup};
@@ -199,8 +170,8 @@ module cld_cfg
   end
 
   // Capture the access
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       access_write_q  <= 1'b0;
       access_global_q <= 1'b0;
       access_node_q   <= 1'b0;
@@ -218,8 +189,8 @@ module cld_cfg
   end
 
   // Broadcast node accesses
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       bus_req_q <= '0;
     end else begin
       bus_req_q.valid <= setup && node_hit && !table_refused;
@@ -238,33 +209,9 @@ module cld_cfg
     cfg_req_o.patience = patience_q;
   end
 
-  // Reduce node responses
-  always_comb begin
-    rsp_level1 = '0;
-    for (int group = 0; group < Groups; group++) begin
-      for (int i = 0; i < Radix; i++) begin
-        rsp_level1[group] |= rsp_padded[group*Radix+i];
-      end
-    end
-    rsp_level2 = '0;
-    for (int group = 0; group < Groups; group++) begin
-      rsp_level2 |= rsp_level1_q[group];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_level1_q <= '0;
-      rsp_level2_q <= '0;
-    end else begin
-      rsp_level1_q <= rsp_level1;
-      rsp_level2_q <= rsp_level2;
-    end
-  end
-
   // Answer the APB access
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       apb_rsp_q <= '0;
     end else begin
       apb_rsp_q <= '0;
@@ -272,8 +219,8 @@ module cld_cfg
         apb_rsp_q.pready <= 1'b1;
         if (access_global_q) begin
           apb_rsp_q.prdata <= access_write_q ? '0 : global_rdata_q;
-        end else if (access_node_q && rsp_level2_q.ack && !rsp_level2_q.err) begin
-          apb_rsp_q.prdata <= access_write_q ? '0 : rsp_level2_q.rdata;
+        end else if (access_node_q && status_i.rsp.ack && !status_i.rsp.err) begin
+          apb_rsp_q.prdata <= access_write_q ? '0 : status_i.rsp.rdata;
         end else begin
           apb_rsp_q.pslverr <= 1'b1;
         end
@@ -286,8 +233,8 @@ module cld_cfg
   // Global writes take effect in the PREADY cycle
   assign complete_global_write = apb_rsp_q.pready && access_global_q && access_write_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       drain_q      <= 1'b1;
       patience_q   <= PatienceReset;
       irq_enable_q <= '0;
@@ -304,110 +251,54 @@ module cld_cfg
   assign log_clear[LogRoute]   = complete_global_write && (access_index_q == IndexRouteErr);
   assign log_clear[LogUnroute] = complete_global_write && (access_index_q == IndexUnroute);
 
-  // Age DRAIN so that only snapshots the nodes took after seeing it count
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // Age DRAIN so that only idle flags the nodes raised after seeing it count
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       drain_age_q <= '0;
     end else if (!drain_q) begin
       drain_age_q <= '0;
-    end else if (drain_age_q < DrainAgeWidth'(DrainReach)) begin
+    end else if (drain_age_q < DrainAgeWidth'(DrainWindow)) begin
       drain_age_q <= drain_age_q + 1'b1;
     end
   end
 
-  // Reduce idle and latency interrupts with the same depth as the responses
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_level1_q     <= '0;
-      irq_level1_q      <= '0;
-      idle_level2_q     <= 1'b0;
-      irq_level2_q      <= 1'b0;
-      snapshot_level1_q <= 1'b0;
-      snapshot_level2_q <= 1'b0;
-    end else begin
-      for (int group = 0; group < Groups; group++) begin
-        idle_level1_q[group] <= &idle_padded[group*Radix+:Radix];
-        irq_level1_q[group]  <= |irq_padded[group*Radix+:Radix];
-      end
-      idle_level2_q     <= &idle_level1_q;
-      irq_level2_q      <= |irq_level1_q;
-      snapshot_level1_q <= drain_q && (drain_age_q >= DrainAgeWidth'(DrainReach));
-      snapshot_level2_q <= snapshot_level1_q && drain_q;
-    end
-  end
+  assign drained = drain_q && (drain_age_q == DrainAgeWidth'(DrainWindow)) && status_i.idle;
 
-  assign drained = drain_q && snapshot_level2_q && idle_level2_q;
+  // Take the reports of the root
+  assign log_events[LogRoute] = '{
+          valid: status_i.route_err.valid,
+          multiple: status_i.route_err_multiple,
+          payload: {
+            status_i.route_err.rsp_class,
+            status_i.route_err.dst,
+            status_i.route_err.in_port,
+            status_i.route_err.node
+          }
+      };
+  assign log_events[LogUnroute] = '{
+          valid: status_i.unroute.valid,
+          multiple: status_i.unroute_multiple,
+          payload: LogPayloadWidth'({status_i.unroute.dst, status_i.unroute.node})
+      };
 
-  // Pad the node inputs to whole groups
-  for (genvar node = 0; node < PaddedNodes; node++) begin : g_pad
-    if (node < Nodes) begin : g_node
-      assign rsp_padded[node] = cfg_rsp_i[node];
-      assign idle_padded[node] = node_idle_i[node];
-      assign irq_padded[node] = node_irq_i[node];
-      assign log_events[LogRoute][node] = '{
-              valid: route_err_i[node].valid,
-              multiple: 1'b0,
-              payload: {
-                route_err_i[node].rsp_class,
-                route_err_i[node].dst,
-                route_err_i[node].in_port,
-                route_err_i[node].node
-              }
-          };
-      assign log_events[LogUnroute][node] = '{
-              valid: unroute_i[node].valid,
-              multiple: unroute_multiple_i[node],
-              payload: LogPayloadWidth'({unroute_i[node].dst, unroute_i[node].node})
-          };
-    end else begin : g_empty
-      assign rsp_padded[node] = '0;
-      assign idle_padded[node] = 1'b1;
-      assign irq_padded[node] = 1'b0;
-      assign log_events[LogRoute][node] = '0;
-      assign log_events[LogUnroute][node] = '0;
-    end
-  end
-
-  // Reduce and log the first event
+  // Log the first event
   for (genvar log = 0; log < NumLogs; log++) begin : g_log
-    err_event_t [Radix-1:0] level1_padded;
-
-    for (genvar group = 0; group < Radix; group++) begin : g_group
-      if (group < Groups) begin : g_used
-        assign level1_padded[group] = event_level1_q[log][group];
-      end else begin : g_empty
-        assign level1_padded[group] = '0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        event_level1_q[log] <= '0;
-        event_level2_q[log] <= '0;
-      end else begin
-        for (int group = 0; group < Groups; group++) begin
-          event_level1_q[log][group] <= merge_events(log_events[log][group*Radix+:Radix]);
-        end
-        event_level2_q[log] <= merge_events(level1_padded);
-      end
-    end
-
     // A clear and an arriving event in one cycle leave the event logged
     always_comb begin
       log_next[log] = log_clear[log] ? '0 : log_q[log];
-      if (event_level2_q[log].valid) begin
+      if (log_events[log].valid) begin
         if (log_next[log].valid) begin
           log_next[log].overflow = 1'b1;
         end else begin
           log_next[log].valid    = 1'b1;
-          log_next[log].overflow = event_level2_q[log].multiple;
-          log_next[log].payload  = event_level2_q[log].payload;
+          log_next[log].overflow = log_events[log].multiple;
+          log_next[log].payload  = log_events[log].payload;
         end
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+      if (!rst_cfg_n) begin
         log_q[log] <= '0;
       end else begin
         log_q[log] <= log_next[log];
@@ -416,12 +307,12 @@ module cld_cfg
   end
 
   // Interrupt status, set wins over clear
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       irq_event_q <= '0;
     end else begin
       for (int log = 0; log < NumLogs; log++) begin
-        if (event_level2_q[log].valid) begin
+        if (log_events[log].valid) begin
           irq_event_q[log] <= 1'b1;
         end else if (complete_global_write && access_index_q == IndexIrqStatus &&
                      access_wdata_q[log]) begin
@@ -431,10 +322,10 @@ module cld_cfg
     end
   end
 
-  assign irq_status = {irq_level2_q, irq_event_q};
+  assign irq_status = {status_i.irq, irq_event_q};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_cfg_n) begin
+    if (!rst_cfg_n) begin
       irq_q <= 1'b0;
     end else begin
       irq_q <= |(irq_status & irq_enable_q);
@@ -462,22 +353,14 @@ module cld_cfg
   end
 
   // Assertions
-  logic [Nodes-1:0] node_ack;
-  logic [Nodes-1:0] unroute_valid;
-
-  for (genvar node = 0; node < Nodes; node++) begin : g_ack
-    assign node_ack[node] = cfg_rsp_i[node].ack;
-    assign unroute_valid[node] = unroute_i[node].valid;
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n) apb_req_i.penable |-> apb_req_i.psel)
   else $error("PENABLE without PSEL");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
                    apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.penable)
   else $error("APB setup not followed by an access phase");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
                    apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=>
                    $stable(
       apb_req_i.paddr
@@ -488,39 +371,42 @@ module cld_cfg
   ) && apb_req_i.psel && apb_req_i.penable)
   else $error("APB access phase changed before PREADY");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
                    apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
   else $error("PREADY outside an access phase");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
                    apb_req_i.psel && apb_req_i.penable |-> busy || $past(
-      !rst_ni
+      !rst_cfg_n
   ))
   else $error("APB access phase without a setup phase");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(node_ack))
-  else $error("more than one node answered the configuration bus");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) node_ack != '0 |-> step_q[1])
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
+                   status_i.rsp.ack |-> step_q[AccessSteps-2] && access_node_q)
   else $error("configuration bus answer outside its cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_req_o.valid |=> !cfg_req_o.valid)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n) cfg_req_o.valid |=> !cfg_req_o.valid)
   else $error("configuration bus request held for more than one cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
                    setup && node_hit && apb_req_i.pwrite && table_offset |=>
                    cfg_req_o.valid == $past(
       drained
   ))
   else $error("table write reached the bus while not drained");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drained |-> drain_q)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n) drained |-> drain_q)
   else $error("DRAINED without DRAIN");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({apb_rsp_o.pready, irq_o}))
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n) !$isunknown({apb_rsp_o.pready, irq_o}))
   else $error("unknown PREADY or interrupt");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (unroute_multiple_i & ~unroute_valid) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
+                   status_i.unroute_multiple |-> status_i.unroute.valid)
   else $error("second unroutable report without a first");
+
+  assert property (@(posedge clk_i) disable iff (!rst_cfg_n)
+                   status_i.route_err_multiple |-> status_i.route_err.valid)
+  else $error("second route error without a first");
 
 endmodule
