@@ -76,10 +76,10 @@ model:
 # Synthesize every block of both builds at full size with the OpenROAD flow on ASAP7,
 # one at a time, time each at the slow corner, and check that the two tops hold no
 # logic between their blocks. SYNTH_DESIGN=name takes one block (a wrapper in syn/ too).
-SYNTH_BLOCKS = cld_cfg cld_node_status cld_ni_axi_targ cld_ni_stream cld_ni_axi_init cld_router \
+SYNTH_BLOCKS = cld_cfg cld_node_status cld_cfg_stage cld_ni_axi_targ cld_ni_stream cld_ni_axi_init cld_router \
   cld_syn_region_wrap_west cld_region_wrap cld_syn_region_wrap_stream_west cld_region_wrap_stream
 TOP_BLOCKS = cld_router cld_cfg cld_ni_axi_init cld_ni_axi_targ cld_region_wrap cld_ni_stream \
-  cld_region_wrap_stream cld_node_status cld_rst_sync
+  cld_region_wrap_stream cld_node_status cld_cfg_stage cld_rst_sync
 SYNTH_DESIGN ?= cld_router
 SYNTH_LIST = $(if $(filter command line environment,$(origin SYNTH_DESIGN)),$(SYNTH_DESIGN),$(SYNTH_BLOCKS))
 SYNTH_WORK = $(CURDIR)/$(BUILD)/synth/$(SYNTH_DESIGN)

@@ -1,6 +1,7 @@
 rtl/common/cld_pkg.sv
 rtl/common/cld_sync.sv
 rtl/common/cld_rst_sync.sv
+rtl/common/cld_rst_stage.sv
 rtl/common/cld_fifo.sv
 rtl/common/cld_async_fifo.sv
 rtl/common/cld_ram_1p.sv
@@ -35,5 +36,7 @@ rtl/ni/cld_ni_axi_targ.sv
 rtl/ni/cld_region_wrap.sv
 rtl/cfg/cld_cfg.sv
 rtl/top/cld_node_status.sv
+rtl/top/cld_cfg_stage.sv
+rtl/top/cld_cfg_tree.sv
 rtl/top/cld_noc_core.sv
 rtl/top/cld_noc_mem.sv

@@ -10,9 +10,12 @@ module cld_mesh
     localparam int unsigned NumAps = num_aps_total(CFG)
 ) (
     input logic clk_i,
+    // Reset of each router from its node stage, by node id; entries under a region are unused.
     // Router assertions sample the reset in disable iff, which is not a second reset use.
     // verilator lint_off SYNCASYNCNET
-    input logic rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [Nodes-1:0] node_rst_ni,
+    // verilator lint_on UNUSEDSIGNAL
     // verilator lint_on SYNCASYNCNET
 
     // Local ports, indexed by node id; entries under a region are unused
@@ -29,8 +32,10 @@ module cld_mesh
     output flit_t   [NumAps-1:0] ap_out_flit_o,
     input  credit_t [NumAps-1:0] ap_out_credit_i,
 
-    // Configuration and status, per node
-    input cld_cfgbus_req_t cfg_req_i,
+    // Configuration and status, per node; requests of nodes under a region are unused
+    // verilator lint_off UNUSEDSIGNAL
+    input cld_cfgbus_req_t [Nodes-1:0] node_cfg_req_i,
+    // verilator lint_on UNUSEDSIGNAL
     output cld_cfgbus_rsp_t [Nodes-1:0] cfg_rsp_o,
     output logic [Nodes-1:0][MaxNodes-1:0] dest_valid_o,
     output logic [Nodes-1:0] idle_o,
@@ -63,7 +68,7 @@ module cld_mesh
           .credit_t(credit_t)
       ) u_router (
           .clk_i(clk_i),
-          .rst_ni(rst_ni),
+          .rst_ni(node_rst_ni[n]),
           .node_id_i(cld_node_t'(n)),
           .port_present_i(Present),
           .port_region_i(Region),
@@ -71,7 +76,7 @@ module cld_mesh
           .in_credit_o(router_in_credit[n]),
           .out_flit_o(router_out_flit[n]),
           .out_credit_i(router_out_credit[n]),
-          .cfg_req_i(cfg_req_i),
+          .cfg_req_i(node_cfg_req_i[n]),
           .cfg_rsp_o(cfg_rsp_o[n]),
           .dest_valid_o(dest_valid_o[n]),
           .idle_o(idle_o[n]),

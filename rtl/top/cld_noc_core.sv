@@ -42,8 +42,11 @@ module cld_noc_core
     // Configuration
     input apb_req_t apb_req_i,
     output apb_rsp_t apb_rsp_o,
-    output cld_cfgbus_req_t cfg_req_o,
-    output logic irq_o
+    output logic irq_o,
+
+    // Reset and configuration request of the units of each node, by node id
+    output logic            [Nodes-1:0] node_rst_no,
+    output cld_cfgbus_req_t [Nodes-1:0] node_cfg_req_o
 );
 
   localparam flit_t FlitZero = '0;
@@ -54,14 +57,17 @@ module cld_noc_core
   end
 
   cld_cfgbus_req_t cfg_req;
+  cld_cfg_status_t root_status;
+  // verilator lint_off SYNCASYNCNET
+  logic [Nodes-1:0] tree_rst_n;
+  logic [Nodes-1:0] node_rst_n;
+  // verilator lint_on SYNCASYNCNET
+  cld_cfgbus_req_t [Nodes-1:0] tree_req;
+  cld_cfgbus_req_t [Nodes-1:0] node_req;
+  cld_cfg_status_t [Nodes-1:0] node_status;
   cld_cfgbus_rsp_t [Nodes-1:0] router_cfg_rsp;
-  cld_cfgbus_rsp_t [Nodes-1:0] node_cfg_rsp;
   logic [Nodes-1:0] router_idle;
-  logic [Nodes-1:0] node_idle;
   cld_route_err_t [Nodes-1:0] route_err;
-  cld_unroute_t [Nodes-1:0] node_unroute;
-  logic [Nodes-1:0] node_unroute_multiple;
-  logic [Nodes-1:0] node_irq;
 
   cld_mesh #(
       .CFG(CFG),
@@ -69,7 +75,7 @@ module cld_noc_core
       .credit_t(credit_t)
   ) u_mesh (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .node_rst_ni(node_rst_n),
       .local_in_flit_i(local_in_flit_i),
       .local_in_credit_o(local_in_credit_o),
       .local_out_flit_o(local_out_flit_o),
@@ -78,7 +84,7 @@ module cld_noc_core
       .ap_in_credit_o(ap_in_credit_o),
       .ap_out_flit_o(ap_out_flit_o),
       .ap_out_credit_i(ap_out_credit_i),
-      .cfg_req_i(cfg_req),
+      .node_cfg_req_i(node_req),
       .cfg_rsp_o(router_cfg_rsp),
       .dest_valid_o(dest_valid_o),
       .idle_o(router_idle),
@@ -94,16 +100,23 @@ module cld_noc_core
     end
   end
 
-  // Combine the endpoints of each node
+  // Node stages of the configuration tree, one per node position
   for (genvar node = 0; node < Nodes; node++) begin : g_node
     localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
 
     cld_node_status #(
         .NUM_APS(NumAps)
     ) u_status (
+        .clk_i             (clk_i),
+        .rst_ni            (tree_rst_n[node]),
         .ap_mask_i         (ApMask[NumAps-1:0]),
+        .cfg_req_i         (tree_req[node]),
+        .status_o          (node_status[node]),
+        .rst_no            (node_rst_n[node]),
+        .cfg_req_o         (node_req[node]),
         .router_cfg_rsp_i  (router_cfg_rsp[node]),
         .router_idle_i     (router_idle[node]),
+        .router_route_err_i(route_err[node]),
         .ni_cfg_rsp_i      (ni_cfg_rsp_i[node]),
         .ni_idle_i         (ni_idle_i[node]),
         .ni_unroute_i      (ni_unroute_i[node]),
@@ -111,14 +124,25 @@ module cld_noc_core
         .ap_cfg_rsp_i      (ap_cfg_rsp_i),
         .ap_idle_i         (ap_idle_i),
         .ap_unroute_i      (ap_unroute_i),
-        .ap_irq_i          (ap_irq_i),
-        .cfg_rsp_o         (node_cfg_rsp[node]),
-        .idle_o            (node_idle[node]),
-        .unroute_o         (node_unroute[node]),
-        .unroute_multiple_o(node_unroute_multiple[node]),
-        .irq_o             (node_irq[node])
+        .ap_irq_i          (ap_irq_i)
     );
   end
+
+  assign node_rst_no = node_rst_n;
+  assign node_cfg_req_o = node_req;
+
+  // Configuration tree above the node stages
+  cld_cfg_tree #(
+      .CFG(CFG)
+  ) u_tree (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_req_i     (cfg_req),
+      .status_o      (root_status),
+      .node_rst_no   (tree_rst_n),
+      .node_cfg_req_o(tree_req),
+      .node_status_i (node_status)
+  );
 
   // Configuration block
   cld_cfg #(
@@ -131,47 +155,8 @@ module cld_noc_core
       .apb_req_i(apb_req_i),
       .apb_rsp_o(apb_rsp_o),
       .cfg_req_o(cfg_req),
-      .cfg_rsp_i(node_cfg_rsp),
-      .node_idle_i(node_idle),
-      .route_err_i(route_err),
-      .unroute_i(node_unroute),
-      .unroute_multiple_i(node_unroute_multiple),
-      .node_irq_i(node_irq),
+      .status_i(root_status),
       .irq_o(irq_o)
   );
-
-  assign cfg_req_o = cfg_req;
-
-`ifndef SYNTHESIS
-  // Assertions
-  for (genvar node = 0; node < Nodes; node++) begin : g_node_checks
-    localparam logic [MaxTotalAps-1:0] ApMask = aps_at_node(CFG, node);
-
-    int unsigned answers;
-    int unsigned reports;
-
-    always_comb begin
-      answers = int'(router_cfg_rsp[node].ack) + int'(ni_cfg_rsp_i[node].ack);
-      reports = int'(ni_unroute_i[node].valid);
-      for (int ap = 0; ap < NumAps; ap++) begin
-        if (ApMask[ap]) begin
-          answers += int'(ap_cfg_rsp_i[ap].ack);
-          reports += int'(ap_unroute_i[ap].valid);
-        end
-      end
-    end
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) answers <= 1)
-    else $error("cld_noc_core: two units of one node answered an access");
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     node_unroute[node].valid == (reports != 0))
-    else $error("cld_noc_core: unroutable report lost");
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     node_unroute_multiple[node] == (reports > 1))
-    else $error("cld_noc_core: overflow flag does not match the reports");
-  end
-`endif
 
 endmodule

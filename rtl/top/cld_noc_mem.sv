@@ -60,13 +60,20 @@ module cld_noc_mem
   credit_t [NumAps-1:0] ap_in_credit;
   flit_t [NumAps-1:0] ap_out_flit;
   credit_t [NumAps-1:0] ap_out_credit;
-  cld_cfgbus_req_t cfg_req;
   cld_cfgbus_rsp_t [Nodes-1:0] ni_cfg_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Nodes-1:0] ni_idle;
   cld_unroute_t [Nodes-1:0] unroute;
   logic [Nodes-1:0] ni_irq;
   logic [NumAps-1:0] targ_idle;
+
+  // Nodes under a region have no units, and only a region's origin feeds its wrapper
+  // verilator lint_off UNUSEDSIGNAL
+  // verilator lint_off SYNCASYNCNET
+  logic [Nodes-1:0] node_rst_n;
+  // verilator lint_on SYNCASYNCNET
+  cld_cfgbus_req_t [Nodes-1:0] node_cfg_req;
+  // verilator lint_on UNUSEDSIGNAL
 
   cld_noc_core #(
       .CFG(CFG),
@@ -97,8 +104,9 @@ module cld_noc_mem
       .ap_irq_i('0),
       .apb_req_i(apb_req_i),
       .apb_rsp_o(apb_rsp_o),
-      .cfg_req_o(cfg_req),
-      .irq_o(irq_o)
+      .irq_o(irq_o),
+      .node_rst_no(node_rst_n),
+      .node_cfg_req_o(node_cfg_req)
   );
 
   // Initiator interfaces, one per tile
@@ -118,14 +126,14 @@ module cld_noc_mem
           .axi_req_i(tile_req_i[Tile]),
           .axi_rsp_o(tile_rsp_o[Tile]),
           .clk_noc_i(clk_noc),
-          .rst_noc_ni(rst_noc_sync_n),
+          .rst_noc_ni(node_rst_n[node]),
           .node_id_i(cld_node_t'(node)),
           .inj_flit_o(local_in_flit[node]),
           .inj_credit_i(local_in_credit[node]),
           .ej_flit_i(local_out_flit[node]),
           .ej_credit_o(local_out_credit[node]),
           .dest_valid_i(dest_valid[node]),
-          .cfg_req_i(cfg_req),
+          .cfg_req_i(node_cfg_req[node]),
           .cfg_rsp_o(ni_cfg_rsp[node]),
           .idle_o(ni_idle[node]),
           .unroute_o(unroute[node]),
@@ -145,6 +153,11 @@ module cld_noc_mem
   for (genvar region = 0; region < CFG.num_regions; region++) begin : g_region
     localparam int unsigned ApBase = ap_base(CFG, region);
     localparam int unsigned ApCount = num_aps(CFG, region);
+    // The wrapper's node stage is the one in the middle of its region, so that no access point
+    // is more than two tiles from it.
+    localparam int unsigned Middle =
+        (CFG.regions[region].y0 + CFG.regions[region].height / 2) * CFG.mesh_x +
+        CFG.regions[region].x0 + CFG.regions[region].width / 2;
     localparam int unsigned PortBase = axi_port_base(CFG, region);
     localparam int unsigned PortCount = CFG.regions[region].num_ports;
 
@@ -157,7 +170,7 @@ module cld_noc_mem
         .credit_t(credit_t)
     ) u_wrap (
         .clk_i(clk_noc),
-        .rst_ni(rst_noc_sync_n),
+        .rst_ni(node_rst_n[Middle]),
         .ap_flit_i(ap_out_flit[ApBase+:ApCount]),
         .ap_credit_o(ap_out_credit[ApBase+:ApCount]),
         .ap_flit_o(ap_in_flit[ApBase+:ApCount]),
