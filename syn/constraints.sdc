@@ -62,17 +62,6 @@ if {$has_tile} {
   cld_output_delays clk_tile $tile_period $interface_fraction $tile_outputs
 }
 
-# Charge the configuration block's node inputs for the status combining on their links
-if {$has_host} {
-  cld_input_delays clk_noc $clk_period $short_link_fraction \
-    [get_ports {cfg_rsp_i* node_idle_i* unroute_i* unroute_multiple_i* node_irq_i*}]
-}
-
-# Give the status combining the part of its link that the configuration block leaves
-if {[llength [get_ports -quiet ap_mask_i*]] > 0} {
-  cld_output_delays clk_noc $clk_period [expr {1.0 - $short_link_fraction}] [all_outputs]
-}
-
 # Charge the router's local input for its short link
 # The five link inputs are packed into one bus, and the local port is its top fifth.
 set link_bits [llength [get_ports -quiet {in_flit_i*}]]

@@ -6,11 +6,8 @@ source $::env(CLD_ROOT)/syn/budgets.tcl
 create_clock -name clk_noc -period $clk_period [get_ports clk_i]
 cld_clock_reference clk_noc
 
-# Node status and the configuration bus run over links, and the combined status also
-# passes the combining gates of its node
-cld_input_delays clk_noc $clk_period $link_fraction [get_ports {rst_ni route_err_i*}]
-cld_input_delays clk_noc $clk_period $short_link_fraction \
-  [get_ports {cfg_rsp_i* node_idle_i* unroute_i* unroute_multiple_i* node_irq_i*}]
+# The root stage of the configuration tree and the reset synchronizer sit beside the block
+cld_input_delays clk_noc $clk_period $link_fraction [get_ports {rst_ni status_i*}]
 cld_output_delays clk_noc $clk_period $link_fraction [get_ports cfg_req_o*]
 
 # APB and the interrupt face the host
