@@ -148,7 +148,11 @@ wrapper.
 Each stage holds one ``cld_rst_stage`` register, which is cleared by the
 release from its parent and loads a 1. An assertion of ``rst_noc_n``
 therefore passes every stage through the clear pins without a clock, and
-the release moves one stage per cycle. Each release drives only the clear
+the release moves one stage per cycle. The output of a stage is its register
+ANDed with the release from its parent. The gate changes nothing in silicon,
+where the clear pin is level sensitive, but a simulator acts on a clear only
+at its edge, and a reset held low from power-up would otherwise leave the
+later stages released until the first clock edge. Each release drives only the clear
 pins of the next stages and of its own stage over one hop, and the node
 stage's release drives the reset of the router, interfaces and wrapper beside
 it, so every recovery path lies within one hop and is timed like a link.
@@ -208,8 +212,11 @@ router is laid out unit by unit.
      - Size
      - Cells after synthesis
    * - ``cld_cfg``
-     - Full size, 64 nodes
-     - 5,923
+     - Default configuration, tree depth 5
+     - 857
+   * - ``cld_cfg_stage``
+     - One stage with four children
+     - 674
    * - ``cld_input_unit``
      - Full flit width
      - 30,847
@@ -276,15 +283,20 @@ Results
      - Worst setup slack
      - Measured by
    * - ``cld_cfg``
-     - 5,923
-     - 833
-     - +1,107 ps
-     - ``make synth SYNTH_DESIGN=cld_cfg``
-   * - ``cld_node_status``
-     - 129
-     - 12
-     - +203 ps
-     - ``make synth SYNTH_DESIGN=cld_node_status``
+     - 857
+     - 128
+     - +1,133 ps
+     - ``make synth-block SYNTH_DESIGN=cld_cfg``
+   * - ``cld_cfg_stage``
+     - 674
+     - 96
+     - +1,127 ps
+     - ``make synth-block SYNTH_DESIGN=cld_cfg_stage``
+   * - ``cld_node_status``, one access point
+     - 403
+     - 69
+     - +1,129 ps
+     - ``make synth-block SYNTH_DESIGN=cld_node_status``
    * - ``cld_ni_axi_targ``
      - 53,169
      - 7,142
@@ -316,15 +328,18 @@ Results
      - +500 ps
      - ``make synth SYNTH_DESIGN=cld_region_wrap_stream``
 
-These runs used the budgets above on the current RTL. The worst router path
+These runs used the budgets above on the current RTL. The rows of the
+configuration tree come from ``make synth-block``, the per-block step of
+``make synth``, with ``make tops`` run on its own. The worst router path
 runs from an input VC register through the buffer front select. The worst
 path of the center stream wrapper runs from an access point's transmit input
 to the fill pointer of its packet buffers.
 ``cld_syn_region_wrap_west`` and ``cld_syn_region_wrap_stream_west`` have
 never been run.
 
-The configuration block did not finish a layout run. The first run stopped in
-clock tree synthesis at the resizer's buffer limit, with 2,715 hold buffers
+Before the configuration tree, the configuration block took the status of
+every node on its own pins and did not finish a layout run. The first run
+stopped in clock tree synthesis at the resizer's buffer limit, with 2,715 hold buffers
 inserted on inputs that were counted from the clock source. The second run,
 with the port delays taken from a register's clock, was stopped by the
 operating system at 90% of the first detailed-routing pass, in 9 GB, with
@@ -332,7 +347,7 @@ operating system at 90% of the first detailed-routing pass, in 9 GB, with
 the router's memory far above what its 5,923 cells would take. After global
 routing the second run had, with global-route parasitics:
 
-.. list-table:: ``cld_cfg`` after global routing (``make pnr PNR_UNIT=cld_cfg``, stopped in detailed routing)
+.. list-table:: ``cld_cfg`` before the tree, after global routing (``make pnr PNR_UNIT=cld_cfg``, stopped in detailed routing)
    :header-rows: 1
 
    * - Corner
