@@ -464,8 +464,9 @@ time) leave about 12% of the cycle, 250 ps, for the VC selection of
 ``cld_route`` and the router's gates, before the wires of a routed unit.
 Stage 1 is therefore a failing path of the RTL at 480 MHz and the slow
 corner, and the switch request-to-pop path (-338 ps after global placement)
-is its largest part. ``cld_cfg`` was not run again after the two attempts
-above. ``cld_route`` (52,615 cells) is over the limit of one
+is its largest part. ``cld_cfg`` with the configuration tree and
+``cld_cfg_stage`` have layout set-ups in ``syn/pnr`` but have not been laid
+out. ``cld_route`` (52,615 cells) is over the limit of one
 run, so its share of stage 1 is not measured.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
