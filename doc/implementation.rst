@@ -28,19 +28,17 @@ cycle that the receiving side keeps for itself. The budgets are set in
      - Maximum delay
      - Minimum delay
      - Reason
-   * - Mesh link, access-point link, configuration bus, reset
+   * - Mesh link, access-point link, configuration tree, reset
      - 15% of the period (312 ps)
      - 40 ps in, 0 ps out
-     - A link is wire only from an output register to an input register
-   * - Local link into a router, node status into ``cld_cfg``
+     - A link is wire only from an output register to an input register. A
+       hop of the configuration tree spans at most two tiles, and so does
+       each reset release.
+   * - Local link into a router
      - 30% (625 ps)
      - 40 ps
      - The router reads its own table for a local packet before its input
-       register, and the node status passes the combining gates of its node
-   * - Output of ``cld_node_status``
-     - 70% (1,458 ps)
-     - 0 ps
-     - The combining must finish within the 30% that ``cld_cfg`` allows
+       register
    * - Tile AXI and AXI-Stream, region AXI, access-point stream, APB
      - 30% (625 ps network, 500 ps tile)
      - 40 ps in, 0 ps out
@@ -133,6 +131,37 @@ each instance, so paths from them are false. The receive TDEST node bits of
 ``cld_ni_stream`` copy the node strap, so they are constant too, and the
 timing run names them instead of timing them.
 
+Configuration tree and reset release
+------------------------------------
+
+The configuration tree (:doc:`registers`, Configuration tree) is placed as an
+H-tree with its root in the middle of the die. Hops between stage middles are
+one tile from a quad to its nodes, two tiles from a quarter to its quads and
+four tiles from the root to a quarter, which the repeaters split in two. A
+node stage under a region has no router beside it, so it is placed in the
+region. The region wrappers take their request and reset from the node stage
+in the middle of their region, which is at most two tiles from every access
+point of the default and small regions. A region longer than four tiles or
+wider than two would need request and reset ports per access point on its
+wrapper.
+
+Each stage holds one ``cld_rst_stage`` register, which is cleared by the
+release from its parent and loads a 1. An assertion of ``rst_noc_n``
+therefore passes every stage through the clear pins without a clock, and
+the release moves one stage per cycle. The output of a stage is its register
+ANDed with the release from its parent. The gate changes nothing in silicon,
+where the clear pin is level sensitive, but a simulator acts on a clear only
+at its edge, and a reset held low from power-up would otherwise leave the
+later stages released until the first clock edge. Each release drives only the clear
+pins of the next stages and of its own stage over one hop, and the node
+stage's release drives the reset of the router, interfaces and wrapper beside
+it, so every recovery path lies within one hop and is timed like a link.
+
+At 8x8 the tree has 89 stages of about 140 registers each (a 61-bit request,
+a 74-bit status and a reset register). The extra access cycles make a full
+load of the default routing tables over APB take about 44,000 network cycles
+instead of about 19,000.
+
 Clock crossings
 ---------------
 
@@ -151,8 +180,10 @@ Block synthesis
 read into Yosys with its hierarchy kept, every timed block is emptied, and the
 run fails if any gate, register or operator is left between the blocks. The
 reset synchronizer of each top is allowed there, because it only drives the
-resets that every block times as an input. The per-node combining of status
-for ``cld_cfg`` sits in ``cld_node_status`` for this reason.
+resets that every block times as an input. The stages of the configuration
+tree, which combine the status of the nodes for ``cld_cfg`` and carry the
+request and the reset release, are blocks of their own (``cld_node_status``
+and ``cld_cfg_stage``) for this reason. ``cld_cfg_tree`` only places them.
 
 It then synthesizes each block in turn at full size with the default
 configuration and times its netlist at the slow corner without wires. The
@@ -181,8 +212,11 @@ router is laid out unit by unit.
      - Size
      - Cells after synthesis
    * - ``cld_cfg``
-     - Full size, 64 nodes
-     - 5,923
+     - Default configuration, tree depth 5
+     - 857
+   * - ``cld_cfg_stage``
+     - One stage with four children
+     - 674
    * - ``cld_input_unit``
      - Full flit width
      - 30,847
@@ -249,15 +283,20 @@ Results
      - Worst setup slack
      - Measured by
    * - ``cld_cfg``
-     - 5,923
-     - 833
-     - +1,107 ps
-     - ``make synth SYNTH_DESIGN=cld_cfg``
-   * - ``cld_node_status``
-     - 129
-     - 12
-     - +203 ps
-     - ``make synth SYNTH_DESIGN=cld_node_status``
+     - 857
+     - 128
+     - +1,133 ps
+     - ``make synth-block SYNTH_DESIGN=cld_cfg``
+   * - ``cld_cfg_stage``
+     - 674
+     - 96
+     - +1,127 ps
+     - ``make synth-block SYNTH_DESIGN=cld_cfg_stage``
+   * - ``cld_node_status``, one access point
+     - 403
+     - 69
+     - +1,129 ps
+     - ``make synth-block SYNTH_DESIGN=cld_node_status``
    * - ``cld_ni_axi_targ``
      - 53,169
      - 7,142
@@ -289,15 +328,18 @@ Results
      - +500 ps
      - ``make synth SYNTH_DESIGN=cld_region_wrap_stream``
 
-These runs used the budgets above on the current RTL. The worst router path
+These runs used the budgets above on the current RTL. The rows of the
+configuration tree come from ``make synth-block``, the per-block step of
+``make synth``, with ``make tops`` run on its own. The worst router path
 runs from an input VC register through the buffer front select. The worst
 path of the center stream wrapper runs from an access point's transmit input
 to the fill pointer of its packet buffers.
 ``cld_syn_region_wrap_west`` and ``cld_syn_region_wrap_stream_west`` have
 never been run.
 
-The configuration block did not finish a layout run. The first run stopped in
-clock tree synthesis at the resizer's buffer limit, with 2,715 hold buffers
+Before the configuration tree, the configuration block took the status of
+every node on its own pins and did not finish a layout run. The first run
+stopped in clock tree synthesis at the resizer's buffer limit, with 2,715 hold buffers
 inserted on inputs that were counted from the clock source. The second run,
 with the port delays taken from a register's clock, was stopped by the
 operating system at 90% of the first detailed-routing pass, in 9 GB, with
@@ -305,7 +347,7 @@ operating system at 90% of the first detailed-routing pass, in 9 GB, with
 the router's memory far above what its 5,923 cells would take. After global
 routing the second run had, with global-route parasitics:
 
-.. list-table:: ``cld_cfg`` after global routing (``make pnr PNR_UNIT=cld_cfg``, stopped in detailed routing)
+.. list-table:: ``cld_cfg`` before the tree, after global routing (``make pnr PNR_UNIT=cld_cfg``, stopped in detailed routing)
    :header-rows: 1
 
    * - Corner
@@ -422,8 +464,9 @@ time) leave about 12% of the cycle, 250 ps, for the VC selection of
 ``cld_route`` and the router's gates, before the wires of a routed unit.
 Stage 1 is therefore a failing path of the RTL at 480 MHz and the slow
 corner, and the switch request-to-pop path (-338 ps after global placement)
-is its largest part. ``cld_cfg`` was not run again after the two attempts
-above. ``cld_route`` (52,615 cells) is over the limit of one
+is its largest part. ``cld_cfg`` with the configuration tree and
+``cld_cfg_stage`` have layout set-ups in ``syn/pnr`` but have not been laid
+out. ``cld_route`` (52,615 cells) is over the limit of one
 run, so its share of stage 1 is not measured.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
