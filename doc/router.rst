@@ -530,9 +530,14 @@ and straps it with its node id, ``port_present`` and ``port_region`` from
    * - ``ap_out_flit_o[a]``, ``ap_out_credit_i[a]``
      - out, in
      - Link from the router to access point a
-   * - ``cfg_req_i``
+   * - ``node_rst_ni[n]``
      - in
-     - Configuration bus request, shared by all routers
+     - Network reset of the router at node n, from its node stage of the
+       configuration tree
+   * - ``node_cfg_req_i[n]``
+     - in
+     - Configuration bus request of the router at node n, from its node stage
+       of the configuration tree
    * - ``cfg_rsp_o[n]``, ``dest_valid_o[n]``, ``idle_o[n]``, ``route_err_o[n]``
      - out
      - Per-node outputs of the router at node n

@@ -406,7 +406,7 @@ module cld_mesh_formal
       .credit_t(cld_credit_t)
   ) u_mesh (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .node_rst_ni({Nodes{rst_ni}}),
       .local_in_flit_i(local_in_flit),
       .local_in_credit_o(local_in_credit),
       .local_out_flit_o(local_out_flit),
@@ -415,7 +415,7 @@ module cld_mesh_formal
       .ap_in_credit_o(ap_in_credit),
       .ap_out_flit_o(ap_out_flit),
       .ap_out_credit_i(ap_out_credit),
-      .cfg_req_i(cfg_req),
+      .node_cfg_req_i({Nodes{cfg_req}}),
       .cfg_rsp_o(cfg_rsp),
       .dest_valid_o(dest_valid),
       .idle_o(idle),
