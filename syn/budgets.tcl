@@ -34,6 +34,14 @@ set stage2_lookahead 0.60
 # register, after the short link
 set input_route 0.60
 
+# An interface laid out unit by unit meets at its crossing FIFOs. The read side of a
+# crossing has its valid flag and data by the first point. The valid flag and data into the
+# write side, and the ready flag into the read side, arrive by the second. The write side's
+# ready flag leaves its registers through one gate and is valid by the third.
+set crossing_read 0.40
+set crossing_accept 0.50
+set crossing_ready 0.30
+
 # The earliest change is a fast-corner clock-to-output delay with no wire
 set earliest_input 40
 

@@ -154,3 +154,166 @@ module cld_syn_region_wrap_stream_west
   );
 
 endmodule
+
+// Clock crossings of the initiator
+module cld_syn_ni_init_cross
+  import cld_pkg::*;
+(
+    input logic clk_tile_i,
+    input logic rst_tile_ni,
+    output logic tile_active_o,
+
+    input  cld_tile_ax_t tile_aw_i,
+    input  logic         tile_aw_valid_i,
+    output logic         tile_aw_ready_o,
+    input  cld_tile_ax_t tile_ar_i,
+    input  logic         tile_ar_valid_i,
+    output logic         tile_ar_ready_o,
+    input  cld_wpack_t   tile_w_i,
+    input  logic         tile_w_valid_i,
+    output logic         tile_w_ready_o,
+    output cld_rpack_t   tile_r_o,
+    output logic         tile_r_valid_o,
+    input  logic         tile_r_ready_i,
+    output cld_tile_b_t  tile_b_o,
+    output logic         tile_b_valid_o,
+    input  logic         tile_b_ready_i,
+
+    input logic clk_noc_i,
+    input logic rst_noc_ni,
+    input logic tile_open_i,
+    output logic noc_active_o,
+
+    output cld_tile_ax_t noc_aw_o,
+    output logic         noc_aw_valid_o,
+    input  logic         noc_aw_ready_i,
+    output cld_tile_ax_t noc_ar_o,
+    output logic         noc_ar_valid_o,
+    input  logic         noc_ar_ready_i,
+    output cld_wpack_t   noc_w_o,
+    output logic         noc_w_valid_o,
+    input  logic         noc_w_ready_i,
+    input  cld_rpack_t   noc_r_i,
+    input  logic         noc_r_valid_i,
+    output logic         noc_r_ready_o,
+    input  cld_tile_b_t  noc_b_i,
+    input  logic         noc_b_valid_i,
+    output logic         noc_b_ready_o
+);
+
+  localparam int unsigned Crossings = 5;
+  localparam int unsigned Depth = CldDefaultCfg.tile_fifo_depth;
+
+  logic tile_rst_n;
+  logic cross_noc_rst_n;
+  logic [Crossings-1:0] tile_side_active;
+  logic [Crossings-1:0] noc_side_active;
+
+  // Synchronize the tile reset
+  cld_rst_sync u_tile_rst_sync (
+      .clk_i (clk_tile_i),
+      .rst_ni(rst_tile_ni),
+      .rst_no(tile_rst_n)
+  );
+
+  // Hold the crossings after a tile reset, as the initiator does
+  assign cross_noc_rst_n = rst_noc_ni & tile_open_i;
+  assign tile_active_o   = &tile_side_active;
+  assign noc_active_o    = &noc_side_active;
+
+  // Cross write requests
+  cld_async_fifo #(
+      .T    (cld_tile_ax_t),
+      .DEPTH(Depth)
+  ) u_aw_cross (
+      .wr_clk_i   (clk_tile_i),
+      .wr_rst_ni  (tile_rst_n),
+      .wr_valid_i (tile_aw_valid_i),
+      .wr_ready_o (tile_aw_ready_o),
+      .wr_data_i  (tile_aw_i),
+      .wr_active_o(tile_side_active[0]),
+      .rd_clk_i   (clk_noc_i),
+      .rd_rst_ni  (cross_noc_rst_n),
+      .rd_valid_o (noc_aw_valid_o),
+      .rd_ready_i (noc_aw_ready_i),
+      .rd_data_o  (noc_aw_o),
+      .rd_active_o(noc_side_active[0])
+  );
+
+  // Cross read requests
+  cld_async_fifo #(
+      .T    (cld_tile_ax_t),
+      .DEPTH(Depth)
+  ) u_ar_cross (
+      .wr_clk_i   (clk_tile_i),
+      .wr_rst_ni  (tile_rst_n),
+      .wr_valid_i (tile_ar_valid_i),
+      .wr_ready_o (tile_ar_ready_o),
+      .wr_data_i  (tile_ar_i),
+      .wr_active_o(tile_side_active[1]),
+      .rd_clk_i   (clk_noc_i),
+      .rd_rst_ni  (cross_noc_rst_n),
+      .rd_valid_o (noc_ar_valid_o),
+      .rd_ready_i (noc_ar_ready_i),
+      .rd_data_o  (noc_ar_o),
+      .rd_active_o(noc_side_active[1])
+  );
+
+  // Cross packed write data
+  cld_async_fifo #(
+      .T    (cld_wpack_t),
+      .DEPTH(Depth)
+  ) u_w_cross (
+      .wr_clk_i   (clk_tile_i),
+      .wr_rst_ni  (tile_rst_n),
+      .wr_valid_i (tile_w_valid_i),
+      .wr_ready_o (tile_w_ready_o),
+      .wr_data_i  (tile_w_i),
+      .wr_active_o(tile_side_active[2]),
+      .rd_clk_i   (clk_noc_i),
+      .rd_rst_ni  (cross_noc_rst_n),
+      .rd_valid_o (noc_w_valid_o),
+      .rd_ready_i (noc_w_ready_i),
+      .rd_data_o  (noc_w_o),
+      .rd_active_o(noc_side_active[2])
+  );
+
+  // Cross read data
+  cld_async_fifo #(
+      .T    (cld_rpack_t),
+      .DEPTH(Depth)
+  ) u_r_cross (
+      .wr_clk_i   (clk_noc_i),
+      .wr_rst_ni  (cross_noc_rst_n),
+      .wr_valid_i (noc_r_valid_i),
+      .wr_ready_o (noc_r_ready_o),
+      .wr_data_i  (noc_r_i),
+      .wr_active_o(noc_side_active[3]),
+      .rd_clk_i   (clk_tile_i),
+      .rd_rst_ni  (tile_rst_n),
+      .rd_valid_o (tile_r_valid_o),
+      .rd_ready_i (tile_r_ready_i),
+      .rd_data_o  (tile_r_o),
+      .rd_active_o(tile_side_active[3])
+  );
+
+  // Cross write responses
+  cld_async_fifo #(
+      .T    (cld_tile_b_t),
+      .DEPTH(Depth)
+  ) u_b_cross (
+      .wr_clk_i   (clk_noc_i),
+      .wr_rst_ni  (cross_noc_rst_n),
+      .wr_valid_i (noc_b_valid_i),
+      .wr_ready_o (noc_b_ready_o),
+      .wr_data_i  (noc_b_i),
+      .wr_active_o(noc_side_active[4]),
+      .rd_clk_i   (clk_tile_i),
+      .rd_rst_ni  (tile_rst_n),
+      .rd_valid_o (tile_b_valid_o),
+      .rd_ready_i (tile_b_ready_i),
+      .rd_data_o  (tile_b_o),
+      .rd_active_o(tile_side_active[4])
+  );
+
+endmodule
