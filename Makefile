@@ -147,24 +147,38 @@ pnr:
 	python3 syn/pnr/check_reports.py $(PNR_UNIT) $(PNR_WORK)/signoff.log \
 	  $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log
 
-# Synthesize the smallest memory build (dv/gate) and run its netlist in Icarus from
-# unknown state: control outputs after reset, then a write and read-back through the
-# APB, tile and region ports
+# Synthesize the smallest configuration of each build (dv/gate) and run its netlist in
+# Icarus from unknown state: control outputs after reset, then a register write and
+# read-back and traffic through the tile and region or access-point ports
+GATE_BUILDS = mem stream
+GATE_SETUP_mem = gate
+GATE_SETUP_stream = gate_stream
+GATE_BENCH_mem = cld_gate_tb
+GATE_BENCH_stream = cld_gate_stream_tb
+.PHONY: $(addprefix gate-,$(GATE_BUILDS)) $(addprefix gate-synth-,$(GATE_BUILDS))
 GATE_WORK = $(CURDIR)/$(BUILD)/gate
-GATE_NETLIST = $(GATE_WORK)/results/asap7/cld_gate_mem/base/1_2_yosys.v
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 gate:
+	@status=0; for build in $(GATE_BUILDS); do \
+	  $(MAKE) --no-print-directory gate-$$build || status=1; \
+	done; exit $$status
+
+$(addprefix gate-synth-,$(GATE_BUILDS)): gate-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(GATE_SETUP_$*)" || { echo "no gate-level build $*"; exit 1; }
 	@mkdir -p $(GATE_WORK)
-	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/gate/config.mk \
+	@echo "[gate] synthesize cld_gate_$*"
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(GATE_SETUP_$*)/config.mk \
 	  CLD_ROOT=$(CURDIR) WORK_HOME=$(GATE_WORK) NUM_CORES=$(JOBS) synth
-	@echo "[gate] iverilog $(GATE_NETLIST)"
-	iverilog -g2012 -gno-assertions -o $(GATE_WORK)/cld_gate_tb.vvp -s cld_gate_tb \
-	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
-	  syn/fakeram7_64x256.sv dv/gate/cld_gate_tb.sv
-	@echo "[gate] vvp cld_gate_tb"
-	set -o pipefail; vvp -n $(GATE_WORK)/cld_gate_tb.vvp | tee $(GATE_WORK)/gate.log
-	@grep -q '^PASS gate' $(GATE_WORK)/gate.log
+
+$(addprefix gate-,$(GATE_BUILDS)): gate-%: gate-synth-%
+	@echo "[gate] iverilog $(GATE_WORK)/results/asap7/cld_gate_$*/base/1_2_yosys.v"
+	iverilog -g2012 -gno-assertions -o $(GATE_WORK)/$(GATE_BENCH_$*).vvp -s $(GATE_BENCH_$*) \
+	  $(GATE_WORK)/results/asap7/cld_gate_$*/base/1_2_yosys.v $(wildcard $(GATE_CELLS)/*RVT*.v) \
+	  $(GATE_CELLS)/empty.v syn/fakeram7_64x256.sv dv/gate/$(GATE_BENCH_$*).sv
+	@echo "[gate] vvp $(GATE_BENCH_$*)"
+	set -o pipefail; vvp -n $(GATE_WORK)/$(GATE_BENCH_$*).vvp | tee $(GATE_WORK)/gate_$*.log
+	@grep -q '^PASS gate' $(GATE_WORK)/gate_$*.log
 
 # Prove the router properties with SymbiYosys and run the same harness in Verilator
 formal:
