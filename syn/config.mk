@@ -14,7 +14,8 @@ export ADDER_MAP_FILE :=
 
 # Map a region wrapper's endpoints one module at a time, because a flat run of all
 # eight takes too long
-ifneq ($(filter cld_region_wrap cld_region_wrap_stream,$(DESIGN_NAME)),)
+ifneq ($(filter cld_region_wrap cld_region_wrap_stream cld_syn_region_wrap_west \
+  cld_syn_region_wrap_stream_west,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL = 1
 endif
 
