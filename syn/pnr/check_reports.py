@@ -7,6 +7,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+SUPPLIES = ("VDD", "VSS")
 
 
 def fail(message):
@@ -35,6 +36,14 @@ def main():
                 figures[(words[1], words[2])] = words[3]
             elif words[1] in ("cells", "area", "unrouted"):
                 figures[words[1]] = words[2]
+            elif words[1] == "constraint" and len(words) == 4:
+                figures["constraint findings"] = words[3]
+            elif words[1] == "power":
+                figures[("power", words[2])] = words[3]
+            elif words[1] == "macros" and len(words) == 7:
+                figures["macros"] = words[2]
+                figures["unplaced macros"] = words[4]
+                figures["halo cells"] = words[6]
     for name in ("cells", "area", "unrouted"):
         if name not in figures:
             fail(f"no {name} section in {signoff_path}")
@@ -42,6 +51,13 @@ def main():
         for check in CHECKS:
             if (check, corner) not in figures:
                 fail(f"no {check} section for corner {corner} in {signoff_path}")
+    for supply in SUPPLIES:
+        if ("power", supply) not in figures:
+            fail(f"no power grid section for {supply} in {signoff_path}")
+    if "macros" not in figures:
+        fail(f"no macro section in {signoff_path}")
+    if "constraint findings" not in figures:
+        fail(f"no constraint check section in {signoff_path}")
 
     # Take the router's last violation count
     counts = re.findall(r"Number of violations = (\d+)", read(route_path))
@@ -54,6 +70,8 @@ def main():
     print("[pnr] | unit | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | DRC |")
     print(f"[pnr] | {unit} | {figures['cells']} | {figures['area']} | "
           + " | ".join(slacks) + f" | {drc} |")
+    print(f"[pnr] RAM macros {figures['macros']}, power grid "
+          + ", ".join(f"{supply} {figures[('power', supply)]}" for supply in SUPPLIES))
 
     # Judge the run
     problems = []
@@ -61,6 +79,15 @@ def main():
         problems.append(f"{figures['unrouted']} unrouted nets")
     if drc != 0:
         problems.append(f"{drc} router DRC violations")
+    for supply in SUPPLIES:
+        if figures[("power", supply)] != "connected":
+            problems.append(f"power grid of {supply} does not reach every pin")
+    if int(figures["constraint findings"]) != 0:
+        problems.append(f"{figures['constraint findings']} constraint findings (check_setup)")
+    if int(figures["unplaced macros"]) != 0:
+        problems.append(f"{figures['unplaced macros']} unplaced RAM macros")
+    if int(figures["halo cells"]) != 0:
+        problems.append(f"{figures['halo cells']} cells in RAM macro halos")
     for corner in CORNERS:
         for check in CHECKS:
             value = figures[(check, corner)]

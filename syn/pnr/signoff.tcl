@@ -43,6 +43,55 @@ foreach net [$block getNets] {
 }
 puts "signoff unrouted $unrouted"
 
+# Check that the power grid reaches every cell and macro pin
+# An open pin stops check_power_grid with an error, which is caught and counted.
+foreach supply {VDD VSS} {
+  if {[catch {check_power_grid -net $supply -error_file $::env(REPORTS_DIR)/signoff_$supply.rpt} \
+      connected]} {
+    set connected 0
+  }
+  puts "signoff power $supply [expr {$connected ? {connected} : {open}}]"
+}
+
+# Check that every RAM macro is placed and no logic cell sits in its halo
+set halo_x 0
+set halo_y 0
+if {[info exists ::env(MACRO_PLACE_HALO)]} {
+  set halo_x [ord::microns_to_dbu [lindex $::env(MACRO_PLACE_HALO) 0]]
+  set halo_y [ord::microns_to_dbu [lindex $::env(MACRO_PLACE_HALO) 1]]
+}
+set macro_boxes {}
+set unplaced_macros 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    if {![$inst isPlaced]} {
+      incr unplaced_macros
+    }
+    set box [$inst getBBox]
+    lappend macro_boxes [list [expr {[$box xMin] - $halo_x}] [expr {[$box yMin] - $halo_y}] \
+      [expr {[$box xMax] + $halo_x}] [expr {[$box yMax] + $halo_y}]]
+  }
+}
+set halo_cells 0
+if {[llength $macro_boxes] > 0} {
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {![$master isCore] || [string match FILLER* [$master getName]]} {
+      continue
+    }
+    set box [$inst getBBox]
+    foreach region $macro_boxes {
+      lassign $region x0 y0 x1 y1
+      if {[$box xMax] > $x0 && [$box xMin] < $x1 && [$box yMax] > $y0 && [$box yMin] < $y1} {
+        puts "signoff halo cell [$inst getName]"
+        incr halo_cells
+        break
+      }
+    }
+  }
+}
+puts "signoff macros [llength $macro_boxes] unplaced $unplaced_macros halo_cells $halo_cells"
+
 # Report the worst setup and hold path of each corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
@@ -60,5 +109,10 @@ foreach corner $::env(CORNERS) {
 }
 
 # Check the constraints
+# Every port must have its delays and every endpoint a clock, so each finding counts.
 report_check_types -max_slew -max_capacitance -max_fanout -violators
+sta::redirect_string_begin
 check_setup -verbose
+set findings [sta::redirect_string_end]
+puts -nonewline $findings
+puts "signoff constraint findings [regexp -all -line {^Warning: } $findings]"
