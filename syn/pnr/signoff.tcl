@@ -109,10 +109,50 @@ foreach corner $::env(CORNERS) {
 }
 
 # Check the constraints
-# Every port must have its delays and every endpoint a clock, so each finding counts.
+# Every port must have its delays and every endpoint a clock. Each finding counts, except an
+# output that only copies a position strap.
 report_check_types -max_slew -max_capacitance -max_fanout -violators
 sta::redirect_string_begin
 check_setup -verbose
 set findings [sta::redirect_string_end]
 puts -nonewline $findings
-puts "signoff constraint findings [regexp -all -line {^Warning: } $findings]"
+
+# Name the outputs that only copy a position strap, which are constant at each instance
+set strap_names {}
+if {[info exists ::strap_inputs]} {
+  foreach port $::strap_inputs {
+    lappend strap_names [get_full_name $port]
+  }
+}
+set constraint_findings 0
+set unconstrained_list 0
+foreach line [split $findings "\n"] {
+  if {[regexp {^Warning: (.*)$} $line match finding]} {
+    set unconstrained_list [string match "*unconstrained endpoint*" $finding]
+    if {!$unconstrained_list} {
+      incr constraint_findings
+    }
+    continue
+  }
+  set name [string trim $line]
+  if {!$unconstrained_list || $name eq ""} {
+    continue
+  }
+  set sources {}
+  foreach start [get_fanin -to [get_ports -quiet $name] -flat -startpoints_only] {
+    lappend sources [get_full_name $start]
+  }
+  set copies_strap [expr {[llength $sources] > 0}]
+  foreach source $sources {
+    if {[lsearch -exact $strap_names $source] < 0} {
+      set copies_strap 0
+    }
+  }
+  if {$copies_strap} {
+    puts "signoff $name copies strap [join $sources], constant at each instance"
+  } else {
+    puts "signoff unconstrained $name"
+    incr constraint_findings
+  }
+}
+puts "signoff constraint findings $constraint_findings"
