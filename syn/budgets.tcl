@@ -42,6 +42,18 @@ set crossing_read 0.40
 set crossing_accept 0.50
 set crossing_ready 0.30
 
+# Between two units of one interface, a signal straight from a register is valid by the
+# first point and one decoded from a register by the second. A signal that the receiving
+# unit only stores is taken by the third point.
+set unit_register 0.15
+set unit_decoded 0.30
+set unit_handoff 0.50
+
+# In a region wrapper, requests leave the queues of a target interface by the first point
+# and responses pass the port multiplexer by the second
+set region_request 0.35
+set region_response 0.55
+
 # The earliest change is a fast-corner clock-to-output delay with no wire
 set earliest_input 40
 
