@@ -144,6 +144,34 @@ the receiving clock without clock latency (``set_max_delay
 bounded by the layout, not by review. Hold is not checked across the
 crossing, because the two clocks have no phase relation.
 
+An interface that is laid out unit by unit is cut at its crossing FIFOs. The
+ports at the cut are given points of the cycle, in the same way as the ports
+between router units, on the clock of the side they belong to.
+
+.. list-table:: Points of the cycle at the crossing FIFOs
+   :header-rows: 1
+
+   * - Point
+     - Signals
+     - From
+     - To
+   * - 30%
+     - Ready flag of a crossing's write side
+     - Crossing FIFO
+     - Tile side or network side
+   * - 40%
+     - Valid flag and data of a crossing's read side
+     - Crossing FIFO
+     - Tile side or network side
+   * - 50%
+     - Valid flag and data into a write side, ready flag into a read side
+     - Tile side or network side
+     - Crossing FIFO
+
+The read side drives its data through an eight-entry multiplexer from the
+storage registers, and the ready flag of the write side comes from its Gray
+pointer compare.
+
 Block synthesis
 ---------------
 
@@ -170,9 +198,13 @@ Layout
 routing. The routed unit is then extracted with OpenRCX and timed at the
 slow (WC) and fast (BC) corners with the committed constraints, and
 ``syn/pnr/check_reports.py`` fails on a missing report or section, an
-unrouted net, a router DRC violation or negative setup or hold slack at
-either corner. A layout run is kept at or below about 40,000 cells, so the
-router is laid out unit by unit.
+unrouted net, a router DRC violation, negative setup or hold slack at
+either corner, a finding of ``check_setup`` (a port without delays, an
+unclocked register or an unconstrained endpoint), a power grid that does not
+reach every cell and macro pin (``check_power_grid``), an unplaced RAM macro
+or a logic cell inside a macro halo. An output that only copies a position
+strap is named instead of counted, as in the block synthesis. A layout run is
+kept at or below about 40,000 cells, so the router is laid out unit by unit.
 
 .. list-table:: Layout set-ups
    :header-rows: 1
@@ -201,6 +233,52 @@ path (Clocks and port budgets). The 30 buffer fronts of
 ``cld_sw_alloc_xbar`` bring 10,292 pins, which do not fit the perimeter of
 its die at the default spacing, so its pins are placed one track apart on
 M4 to M7.
+
+The interfaces and region wrappers are laid out unit by unit in the same way.
+Each unit is a module of the RTL, or a wrapper in ``syn/cld_syn_wrappers.sv``
+where a unit is a group of instances.
+
+.. list-table:: Interface and region unit set-ups
+   :header-rows: 1
+
+   * - Unit
+     - Block
+     - Contents
+     - Cells after synthesis
+   * - ``cld_ni_init_tile``
+     - ``cld_ni_axi_init``
+     - Tile side on the tile clock, full size
+     - 22,106
+   * - ``cld_syn_ni_init_cross``
+     - ``cld_ni_axi_init``
+     - The five crossing FIFOs and the tile reset synchronizer, both clocks
+     - 32,590
+   * - ``cld_ni_rob_read``
+     - ``cld_ni_axi_init``
+     - Reorder buffer read engine, 64 slots, four ``fakeram7_64x256``
+     - 15,481
+   * - ``cld_ni_stream_tile``
+     - ``cld_ni_stream``
+     - Tile side with its two crossing FIFOs, both clocks
+     - 37,130
+   * - ``cld_targ_inject``
+     - ``cld_ni_axi_targ``, ``cld_region_wrap``
+     - Read collection and response injection, 32 entries
+     - 20,221
+   * - ``cld_axi_mux``
+     - ``cld_region_wrap``
+     - Port multiplexer with two inputs, as in the center region
+     - 5,429
+
+The rest of the reorder buffer (55,301 cells with the read engine), the
+network side of the initiator, the request side of the target interface and
+the network side of the stream endpoint have no set-up. The region wrappers
+consist of target interfaces and port multiplexers, and the stream region
+wrapper of stream network sides, so they have no units of their own.
+
+The RAM macros are placed by the flow's macro placer with a halo of 2 um on
+every side. The platform's power grid connects the macros' M4 supply pins to
+the M5 stripes over them.
 
 Gate-level test
 ---------------
@@ -236,6 +314,37 @@ low, so the check also covers BREADY and RREADY with unknown IDs. The test
 then writes and reads back the escape patience register over APB, loads the
 routing-table entry of the only node, and writes one 16-byte beat from the
 tile and reads it back through the region port.
+
+``make gate`` then does the same for ``dv/gate/cld_gate_stream``, the stream
+build at the same configuration: one router, one stream endpoint
+(``cld_ni_stream``) on the tile, one stream region wrapper with one access
+point, and the configuration block. It is synthesized from
+``syn/gate_stream``, and its testbench checks these outputs from the end of
+reset on:
+
+.. list-table:: Control outputs checked in the stream build
+   :header-rows: 1
+
+   * - Port
+     - Outputs
+   * - Tile transmit and receive
+     - TREADY of the transmit port, TVALID of the receive port
+   * - Access-point transmit and receive
+     - TREADY of the transmit port, TVALID of the receive port
+   * - APB
+     - PREADY, PSLVERR
+   * - Interrupt
+     - ``irq``
+
+The test then writes and reads back the escape patience register, loads the
+routing-table entry of the only node and one flow each way between the tile
+(endpoint 0x100) and the access point (endpoint 0x040, the east port of node
+0), each with a window of 16 packets. The tile sends a frame of two 128-bit
+beats, which must arrive at the access point as one 256-bit beat with TLAST,
+the tile's endpoint in TID and all TKEEP bits set. The access point then
+sends one 256-bit beat, which must arrive at the tile as two 128-bit beats,
+low half first, with TLAST on the second. ``make gate-stream`` and
+``make gate-mem`` run one build each.
 
 Results
 -------
