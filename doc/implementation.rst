@@ -172,6 +172,27 @@ The read side drives its data through an eight-entry multiplexer from the
 storage registers, and the ready flag of the write side comes from its Gray
 pointer compare.
 
+The other ports between interface units use these points on the network
+clock:
+
+.. list-table:: Points of the cycle between interface units
+   :header-rows: 1
+
+   * - Point
+     - Signals
+   * - 15%
+     - Straight from a register of the other unit (reorder buffer slot state,
+       target tracking entries)
+   * - 30%
+     - Decoded from a register (response words from the ejection register,
+       per-ID list heads)
+   * - 35%
+     - Region requests leaving a target interface for its port multiplexer
+   * - 50%
+     - Signals that the receiving unit only stores (loads, frees, chunk ends)
+   * - 55%
+     - Region responses leaving the port multiplexer for a target interface
+
 Block synthesis
 ---------------
 
