@@ -556,6 +556,18 @@ is its largest part. ``cld_cfg`` was not run again after the two attempts
 above. ``cld_route`` (52,615 cells) is over the limit of one
 run, so its share of stage 1 is not measured.
 
+The interface units were run one at a time per lock on three cores, while
+the machine carried about three times as many jobs as it has cores.
+``cld_syn_ni_init_cross`` was stopped in global routing after 54 minutes,
+to let the gate-level synthesis run, and has no routed figures. After clock
+tree synthesis, with placement parasitics, its worst setup slack was
++50.8 ps, from the read pointer of the read-data crossing through its
+multiplexer to the tile-side port at 40% of the tile cycle. Its worst hold
+slack was +23.5 ps, inside a pointer synchronizer, and the crossing paths
+held to one destination period had +335.6 ps (``make pnr
+PNR_UNIT=cld_syn_ni_init_cross``, stopped). ``cld_ni_rob_read``, ``cld_axi_mux``, ``cld_targ_inject`` and
+``cld_ni_stream_tile`` have not been run.
+
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
 minutes after a compile of about four. ``make gate`` passes: every checked
