@@ -574,4 +574,13 @@ minutes after a compile of about four. ``make gate`` passes: every checked
 output was known in every cycle from the end of reset, BREADY and RREADY
 included while the region model drove unknown IDs, and the register write
 and read-back and the tile write and read-back through the region port
-passed. The stream build has no gate-level test.
+passed.
+
+The stream gate-level netlist has 464,631 cells (78,100 um2, eight
+``fakeram7_64x256``) and took 40 minutes to synthesize on a loaded machine.
+In Icarus it ran 144 network cycles in about six minutes after a compile of
+about four. ``make gate-stream`` passes: every checked output was known in
+every cycle from the end of reset, the register write and read-back passed,
+and both frames arrived whole and in order with the expected TID, TDEST,
+TKEEP and TLAST. The memory build's test was not run again after ``make
+gate`` was extended to both builds.
