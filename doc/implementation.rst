@@ -413,6 +413,11 @@ Results
      - 60,795
      - +706 ps
      - ``make synth SYNTH_DESIGN=cld_region_wrap``
+   * - ``cld_region_wrap``, west region (``cld_syn_region_wrap_west``)
+     - 339,232
+     - 45,179
+     - +722 ps
+     - ``make synth SYNTH_DESIGN=cld_syn_region_wrap_west``
    * - ``cld_region_wrap_stream``, center region
      - 691,379
      - 144,312
@@ -422,9 +427,11 @@ Results
 These runs used the budgets above on the current RTL. The worst router path
 runs from an input VC register through the buffer front select. The worst
 path of the center stream wrapper runs from an access point's transmit input
-to the fill pointer of its packet buffers.
-``cld_syn_region_wrap_west`` and ``cld_syn_region_wrap_stream_west`` have
-never been run.
+to the fill pointer of its packet buffers. The worst path of the west
+wrapper runs from its region response port to its region request port. Its
+synthesis took 20 minutes on a loaded machine.
+``cld_syn_region_wrap_stream_west`` was started but had not finished, so it
+has no figures.
 
 The configuration block did not finish a layout run. The first run stopped in
 clock tree synthesis at the resizer's buffer limit, with 2,715 hold buffers
