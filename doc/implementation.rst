@@ -572,8 +572,16 @@ tree synthesis, with placement parasitics, its worst setup slack was
 multiplexer to the tile-side port at 40% of the tile cycle. Its worst hold
 slack was +23.5 ps, inside a pointer synchronizer, and the crossing paths
 held to one destination period had +335.6 ps (``make pnr
-PNR_UNIT=cld_syn_ni_init_cross``, stopped). ``cld_ni_rob_read``, ``cld_axi_mux``, ``cld_targ_inject`` and
-``cld_ni_stream_tile`` have not been run.
+PNR_UNIT=cld_syn_ni_init_cross``, stopped).
+
+``cld_ni_init_tile`` had not finished detailed routing when these figures
+were taken. Its first pass left 5,053 violations for the later passes to
+repair. After global routing, with global-route parasitics, its worst setup
+slack was +177.8 ps at the slow corner, from a tile AXI input to the burst
+record, and its worst hold slack +31.3 ps at the fast corner (``make pnr
+PNR_UNIT=cld_ni_init_tile``, not finished). ``cld_ni_rob_read``,
+``cld_axi_mux``, ``cld_targ_inject`` and ``cld_ni_stream_tile`` have not
+been run, so no RAM macro has yet been placed and routed in a layout run.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
