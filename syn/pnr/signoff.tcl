@@ -43,6 +43,55 @@ foreach net [$block getNets] {
 }
 puts "signoff unrouted $unrouted"
 
+# Check that the power grid reaches every cell and macro pin
+# An open pin stops check_power_grid with an error, which is caught and counted.
+foreach supply {VDD VSS} {
+  if {[catch {check_power_grid -net $supply -error_file $::env(REPORTS_DIR)/signoff_$supply.rpt} \
+      connected]} {
+    set connected 0
+  }
+  puts "signoff power $supply [expr {$connected ? {connected} : {open}}]"
+}
+
+# Check that every RAM macro is placed and no logic cell sits in its halo
+set halo_x 0
+set halo_y 0
+if {[info exists ::env(MACRO_PLACE_HALO)]} {
+  set halo_x [ord::microns_to_dbu [lindex $::env(MACRO_PLACE_HALO) 0]]
+  set halo_y [ord::microns_to_dbu [lindex $::env(MACRO_PLACE_HALO) 1]]
+}
+set macro_boxes {}
+set unplaced_macros 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    if {![$inst isPlaced]} {
+      incr unplaced_macros
+    }
+    set box [$inst getBBox]
+    lappend macro_boxes [list [expr {[$box xMin] - $halo_x}] [expr {[$box yMin] - $halo_y}] \
+      [expr {[$box xMax] + $halo_x}] [expr {[$box yMax] + $halo_y}]]
+  }
+}
+set halo_cells 0
+if {[llength $macro_boxes] > 0} {
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {![$master isCore] || [string match FILLER* [$master getName]]} {
+      continue
+    }
+    set box [$inst getBBox]
+    foreach region $macro_boxes {
+      lassign $region x0 y0 x1 y1
+      if {[$box xMax] > $x0 && [$box xMin] < $x1 && [$box yMax] > $y0 && [$box yMin] < $y1} {
+        puts "signoff halo cell [$inst getName]"
+        incr halo_cells
+        break
+      }
+    }
+  }
+}
+puts "signoff macros [llength $macro_boxes] unplaced $unplaced_macros halo_cells $halo_cells"
+
 # Report the worst setup and hold path of each corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
@@ -60,5 +109,50 @@ foreach corner $::env(CORNERS) {
 }
 
 # Check the constraints
+# Every port must have its delays and every endpoint a clock. Each finding counts, except an
+# output that only copies a position strap.
 report_check_types -max_slew -max_capacitance -max_fanout -violators
+sta::redirect_string_begin
 check_setup -verbose
+set findings [sta::redirect_string_end]
+puts -nonewline $findings
+
+# Name the outputs that only copy a position strap, which are constant at each instance
+set strap_names {}
+if {[info exists ::strap_inputs]} {
+  foreach port $::strap_inputs {
+    lappend strap_names [get_full_name $port]
+  }
+}
+set constraint_findings 0
+set unconstrained_list 0
+foreach line [split $findings "\n"] {
+  if {[regexp {^Warning: (.*)$} $line match finding]} {
+    set unconstrained_list [string match "*unconstrained endpoint*" $finding]
+    if {!$unconstrained_list} {
+      incr constraint_findings
+    }
+    continue
+  }
+  set name [string trim $line]
+  if {!$unconstrained_list || $name eq ""} {
+    continue
+  }
+  set sources {}
+  foreach start [get_fanin -to [get_ports -quiet $name] -flat -startpoints_only] {
+    lappend sources [get_full_name $start]
+  }
+  set copies_strap [expr {[llength $sources] > 0}]
+  foreach source $sources {
+    if {[lsearch -exact $strap_names $source] < 0} {
+      set copies_strap 0
+    }
+  }
+  if {$copies_strap} {
+    puts "signoff $name copies strap [join $sources], constant at each instance"
+  } else {
+    puts "signoff unconstrained $name"
+    incr constraint_findings
+  }
+}
+puts "signoff constraint findings $constraint_findings"
