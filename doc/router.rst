@@ -18,16 +18,17 @@ The router is built from these units:
    * - Unit
      - Contents
    * - ``cld_input_unit``
-     - Input register, one four-flit FIFO per VC, empty-buffer bypass, per-VC
-       state and the credit return register
+     - Input register, one four-flit FIFO per VC with the control of its
+       first two entries, empty-buffer bypass, per-VC state and the credit
+       return register
    * - ``cld_route``
      - Own table, four neighbour copies, configuration endpoint, route
        resolution at the input, lookahead read and output VC selection
    * - ``cld_vc_alloc``
      - Output VC state (holder and credits) and one arbiter per output VC
    * - ``cld_sw_alloc_xbar``
-     - Input-first switch allocation, switch input registers, crossbar and
-       output registers, for 2 to 6 ports
+     - Input-first switch allocation, crossbar selects, crossbar and output
+       registers, for 2 to 6 ports
    * - ``cld_arb_bank``
      - A set of priority-then-age arbiters of equal size that share their
        logic, one per slice, used by both allocators
@@ -152,8 +153,8 @@ flits that enter there.
 Every receiver of a link holds four flits per VC and returns one credit
 (valid and VC) for every flit it frees, at most one per cycle. A sender counts
 credits per VC from 4 after reset and never sends a flit without one. The
-router returns the credit from a register in the cycle after the flit leaves
-its buffer.
+router returns the credit from a register in the cycle after the flit is
+granted, which is the cycle in which the flit leaves its buffer.
 
 Pipeline
 --------
@@ -167,26 +168,69 @@ Pipeline
      - Register at its end
    * - Stage 1
      - Buffer write or bypass, output VC selection, VC allocation,
-       speculative switch allocation
-     - Switch input register, crossbar selects, lookahead destination,
-       port and class
+       speculative switch allocation, all on control state
+     - Credit return, crossbar selects, output VC and lookahead port of
+       each input winner, output VC state
    * - Stage 2
-     - Crossbar, lookahead table read, express schedule stamp
-     - Output register (flit and next-hop route)
+     - Buffer read of the granted flit, crossbar, lookahead table read,
+       express schedule stamp
+     - Output register (flit and next-hop route), buffer read slot and
+       level
    * - Link
      - Wire only
      - Input register of the next router
 
-A flit that finds its VC buffer empty takes part in stage 1 straight from the
-input register. Every arriving flit is written to its VC buffer in the cycle
-it is in the input register, whether or not it leaves, so the buffer write
-depends on the link alone. A switch grant moves only the read pointer, the VC
-state and the credit return, and a flit that leaves at once is skipped by the
-read pointer in the same cycle. The credit count of the link keeps the flits
-of a VC in the buffer and the input register together at four or fewer.
-A head requests its output VC and the switch in the same cycle. A speculative
-switch grant is used only if VC allocation grants the same head in that cycle.
-At zero load both succeed on every hop.
+Stage 1 works on control state only. Each VC presents the head, tail and
+route of its front flit from two control registers, which hold buffer
+entries 0 and 1, or from the input register when the flit is bypassed. The
+payload is never read in stage 1. A switch grant loads the credit return
+register of the input unit with the granted VC, the crossbar select of the
+output, and the output VC of the flit. It also updates the output VC state
+(holder and credit count) in the same cycle. Stage 2 reads the granted flit
+from its buffer slot, moves the read slot and the level, and sends the flit
+through the crossbar to the output register.
+
+Every arriving flit is written to its VC buffer in the cycle it is in the
+input register, whether or not it is granted, so the buffer write depends on
+the link alone and a flit granted in stage 1 is in the buffer when stage 2
+reads it.
+
+A VC whose flit was granted in the previous cycle has that flit pending. Its
+level still counts the pending flit, because the flit leaves the buffer only
+in stage 2. Stage 1 therefore presents the next flit of such a VC as its
+front, so a VC can be granted in consecutive cycles:
+
+.. list-table:: Front flit seen by stage 1
+   :header-rows: 1
+
+   * - Pending flit
+     - Buffer level
+     - Front
+   * - No
+     - 0
+     - Input register, if it holds a flit of this VC
+   * - No
+     - 1 or more
+     - Buffer entry 0
+   * - Yes
+     - 1
+     - Input register, if it holds a flit of this VC
+   * - Yes
+     - 2 or more
+     - Buffer entry 1
+
+The VC state seen by stage 1 includes the pending flit. A VC whose pending
+flit is a tail is idle, so a head right behind a tail is allocated in the
+cycle after the tail was granted. A VC whose pending flit is an unroutable
+head that is not a tail is sinking. The registered VC state is set by a VC
+grant and advanced by the pop in stage 2, and the VC grant wins when both
+happen in one cycle.
+
+A head requests its output VC and the switch in the same cycle. A
+speculative switch grant of a best-effort head is used only if VC
+allocation grants the same head in that cycle. An express head takes part
+in output arbitration only when VC allocation grants it its output VC in
+that cycle (Switch allocation). At zero load both succeed on every hop.
 
 Zero-load latency is counted from the cycle a head is valid in the source
 interface's injection register (on ``local_in_flit_i`` or ``ap_in_flit_i``) to
@@ -194,8 +238,12 @@ the cycle it is valid in the destination interface's ejection register, one
 cycle after it is on ``local_out_flit_o`` or ``ap_out_flit_o``. A route of h
 router-to-router links takes exactly 3h+4 cycles.
 
-The credit loop is five cycles, so one VC alone carries at most four flits in
-five cycles.
+Credits are counted at the grant. The sender lowers its count in the cycle
+of the switch grant, and the receiver returns the credit from its credit
+register in the cycle after its own grant, which is the cycle in which it
+reads the flit from the buffer. The credit loop is five cycles (grant,
+crossbar, link, downstream grant, credit wire), so one VC alone carries at
+most four flits in five cycles.
 
 Routing tables
 --------------
@@ -242,7 +290,7 @@ router reads its own table between the input pins and the input register. At
 the destination node the route is the header's destination port with an empty
 adaptive mask.
 
-In stage 2 the router reads, for the head in each switch input register, the
+In stage 2 the router reads, for each head that it takes from a buffer, the
 entry for its destination in the copy of the chosen output port's neighbour,
 and puts the result in the route sideband. The read runs beside the crossbar
 and lands in the output register with the flit, so an unroutable mark reaches
@@ -427,6 +475,19 @@ rank requests in this order, with the oldest winning within a rank:
    packet being sunk;
 5. speculative best-effort heads.
 
+An express head requests its output port in the output arbiter only in a
+cycle in which VC allocation grants it its output VC. The input arbiter
+still hears it whenever that VC is grantable and has a credit. At most one
+express head of each class therefore reaches an output arbiter in a cycle,
+and it already holds its VC, so the output arbiter's choice is always sent.
+Among the express heads of one class at one output, the age order of the VC
+arbiter alone decides, and the switch never reverses it. An output that
+several inputs contend for with express heads of one class sends an express
+flit in every cycle in which its express VC has a credit. An express head
+that wins its input arbiter but not its output VC sends nothing from its
+input port in that cycle, as a speculative head that loses VC allocation
+does, and it keeps its place in the input arbiter.
+
 An arbiter's age order is only updated by a grant that is used. A best-effort
 flit therefore never wins an input or output arbiter against an express flit.
 Because the allocators are separable, a best-effort flit can still take an
@@ -435,10 +496,9 @@ output while an express flit that has a credit for it waits, in two cases:
 - the other express VC of the same input port won the input arbiter, because
   an input port sends one flit per cycle. That flit is sent, or it loses its
   own output to an express flit of another input.
-- the express VC of that output was granted in an earlier cycle to an express
-  head of another input, which was not sent with the grant because switch
-  allocation chose a different head. That head holds the VC and is sent in a
-  later cycle.
+- the express VC of that output was granted to an express head of another
+  input that lost its own input arbiter in that cycle. That head holds the
+  VC and is sent in a later cycle.
 
 An express flit that is the only express candidate of its input port and of
 its output VC is never passed by a best-effort flit.
@@ -487,9 +547,11 @@ Reset
 Reset clears the control state of the router: the valid, VC, head and tail
 fields of the input and output registers, the crossbar selects, the buffers'
 pointers, the VC states, the credit counters (to 4), the arbiters, the cycle
-counter of the express schedule and the tables. The other fields of those registers, the switch input registers and
-the VC buffer entries are not reset, because they are read only together with
-a valid bit, a select or a buffer level that is. A router that leaves reset therefore routes nothing until its tables are
+counter of the express schedule, the head and tail marks of the buffer
+entry controls, and the tables. The other fields of those registers, the
+routes of the buffer entry controls and the VC buffer entries are not reset,
+because they are read only together with a valid bit, a select or a buffer
+level that is. A router that leaves reset therefore routes nothing until its tables are
 written. The whole mesh shares one reset, and the
 network interfaces are reset with it, so credits on both ends of every link
 start full together.
