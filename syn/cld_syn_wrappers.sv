@@ -154,3 +154,70 @@ module cld_syn_region_wrap_stream_west
   );
 
 endmodule
+
+package cld_syn_reduced_pkg;
+  import cld_pkg::*;
+
+  // Keep the destination endpoint and one data bit, so the crossbar still carries a payload
+  localparam int unsigned ReducedPayloadWidth = 10;
+
+  // Hold four table entries, because the stage-1 path never reads the tables
+  localparam int unsigned ReducedTableNodes = 4;
+
+  typedef struct packed {
+    logic valid;
+    cld_vc_t vc;
+    logic head;
+    logic tail;
+    cld_route_t route;
+    logic [ReducedPayloadWidth-1:0] payload;
+  } cld_reduced_flit_t;
+endpackage
+
+// Router with full control and a reduced payload and table for layout runs
+module cld_syn_router_reduced
+  import cld_pkg::*;
+  import cld_syn_reduced_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input cld_node_t node_id_i,
+    input logic [NumPorts-1:0] port_present_i,
+    input logic [NumPorts-1:0] port_region_i,
+
+    input  cld_reduced_flit_t [NumPorts-1:0] in_flit_i,
+    output cld_credit_t       [NumPorts-1:0] in_credit_o,
+    output cld_reduced_flit_t [NumPorts-1:0] out_flit_o,
+    input  cld_credit_t       [NumPorts-1:0] out_credit_i,
+
+    input cld_cfgbus_req_t cfg_req_i,
+    output cld_cfgbus_rsp_t cfg_rsp_o,
+    output logic [MaxNodes-1:0] dest_valid_o,
+    output logic idle_o,
+    output cld_route_err_t route_err_o
+);
+
+  cld_router #(
+      .CFG        (CldDefaultCfg),
+      .flit_t     (cld_reduced_flit_t),
+      .credit_t   (cld_credit_t),
+      .TABLE_NODES(ReducedTableNodes)
+  ) u_router (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .node_id_i     (node_id_i),
+      .port_present_i(port_present_i),
+      .port_region_i (port_region_i),
+      .in_flit_i     (in_flit_i),
+      .in_credit_o   (in_credit_o),
+      .out_flit_o    (out_flit_o),
+      .out_credit_i  (out_credit_i),
+      .cfg_req_i     (cfg_req_i),
+      .cfg_rsp_o     (cfg_rsp_o),
+      .dest_valid_o  (dest_valid_o),
+      .idle_o        (idle_o),
+      .route_err_o   (route_err_o)
+  );
+
+endmodule

@@ -4,7 +4,8 @@ module cld_route
   import cld_pkg::*;
 #(
     parameter cld_cfg_t CFG = CldDefaultCfg,
-    parameter type flit_t = cld_flit_t
+    parameter type flit_t = cld_flit_t,
+    parameter int unsigned TABLE_NODES = MaxNodes
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,18 +49,21 @@ module cld_route
 );
 
   localparam int unsigned EntryIndexWidth = $clog2(MaxNodes);
+  localparam int unsigned TableIndexWidth = (TABLE_NODES > 1) ? $clog2(TABLE_NODES) : 1;
   localparam logic [CfgOffsetWidth-1:0] TableLimit = 12'h100;
   localparam cld_due_t HopCycles = cld_due_t'(3);
   localparam cld_due_t LateLevel1 = cld_due_t'(4);
   localparam cld_due_t LateLevel2 = cld_due_t'(8);
 
-  cld_table_entry_t [       MaxNodes-1:0]                             table_q;
-  cld_table_entry_t [        NumDirs-1:0][MaxNodes-1:0]               copy_q;
+  cld_table_entry_t [    TABLE_NODES-1:0]                             table_q;
+  cld_table_entry_t [        NumDirs-1:0][TABLE_NODES-1:0]            copy_q;
   cld_node_t        [        NumDirs-1:0]                             neighbour_id;
   logic             [        NumDirs-1:0]                             neighbour_router;
   logic             [       NumPorts-1:0]                             ejection;
   logic                                                               table_access;
   logic             [EntryIndexWidth-1:0]                             entry_index;
+  logic                                                               entry_in_table;
+  logic             [TableIndexWidth-1:0]                             table_index;
   cld_cfgbus_rsp_t                                                    cfg_rsp_q;
   logic             [  PatienceWidth-1:0]                             patience_q;
   logic             [       NumPorts-1:0][  NumVcs-1:0]               sel_grantable_q;
@@ -85,18 +89,23 @@ module cld_route
   assign table_access = cfg_req_i.valid && (cfg_req_i.offset < TableLimit);
   assign entry_index = cfg_req_i.offset[2+:EntryIndexWidth];
 
+  // Hold fewer entries in a reduced layout build
+  // Entries past the table read as zero, which is an invalid entry for both classes.
+  assign entry_in_table = (32'(entry_index) < TABLE_NODES);
+  assign table_index = TableIndexWidth'(entry_index);
+
   // Write own table and neighbour copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_q <= '0;
       copy_q  <= '0;
-    end else if (table_access && cfg_req_i.write) begin
+    end else if (table_access && cfg_req_i.write && entry_in_table) begin
       if (cfg_req_i.node == node_id_i) begin
-        table_q[entry_index] <= cld_table_entry_t'(cfg_req_i.wdata[TableEntryWidth-1:0]);
+        table_q[table_index] <= cld_table_entry_t'(cfg_req_i.wdata[TableEntryWidth-1:0]);
       end
       for (int d = 0; d < NumDirs; d++) begin
         if (neighbour_router[d] && cfg_req_i.node == neighbour_id[d]) begin
-          copy_q[d][entry_index] <= cld_table_entry_t'(cfg_req_i.wdata[TableEntryWidth-1:0]);
+          copy_q[d][table_index] <= cld_table_entry_t'(cfg_req_i.wdata[TableEntryWidth-1:0]);
         end
       end
     end
@@ -111,7 +120,7 @@ module cld_route
       if (table_access && cfg_req_i.node == node_id_i) begin
         cfg_rsp_q.ack <= 1'b1;
         if (!cfg_req_i.write) begin
-          cfg_rsp_q.rdata <= RegWidth'(table_q[entry_index]);
+          cfg_rsp_q.rdata <= entry_in_table ? RegWidth'(table_q[table_index]) : '0;
         end
       end
     end
@@ -120,7 +129,11 @@ module cld_route
   assign cfg_rsp_o = cfg_rsp_q;
 
   for (genvar n = 0; n < MaxNodes; n++) begin : gen_dest_valid
-    assign dest_valid_o[n] = table_q[n].req_valid;
+    if (n < TABLE_NODES) begin : gen_entry
+      assign dest_valid_o[n] = table_q[n].req_valid;
+    end else begin : gen_absent
+      assign dest_valid_o[n] = 1'b0;
+    end
   end
 
   // Resolve arriving routes
@@ -138,7 +151,7 @@ module cld_route
       dst     = cld_endpoint_t'(in_flit_i[p].payload[EndpointWidth-1:0]);
       rsp     = in_flit_i[p].vc >= VcRspEscape;
       at_dest = (dst.node == node_id_i);
-      entry   = table_q[dst.node];
+      entry   = (32'(dst.node) < TABLE_NODES) ? table_q[TableIndexWidth'(dst.node)] : '0;
 
       if (p == int'(PortLocal) || port_region_i[p]) begin
         route = '0;
@@ -184,7 +197,9 @@ module cld_route
       next_node       = '0;
       next_route_o[p] = '0;
       if (next_port_i[p] < cld_port_t'(NumDirs) && !ejection[next_port_i[p]]) begin
-        entry     = copy_q[next_port_i[p][1:0]][next_dst_i[p].node];
+        if (32'(next_dst_i[p].node) < TABLE_NODES) begin
+          entry = copy_q[next_port_i[p][1:0]][TableIndexWidth'(next_dst_i[p].node)];
+        end
         next_node = neighbour_id[next_port_i[p][1:0]];
         if (next_dst_i[p].node == next_node) begin
           next_route_o[p].escape = next_dst_i[p].port;

@@ -5,7 +5,8 @@ module cld_router
 #(
     parameter cld_cfg_t CFG = CldDefaultCfg,
     parameter type flit_t = cld_flit_t,
-    parameter type credit_t = cld_credit_t
+    parameter type credit_t = cld_credit_t,
+    parameter int unsigned TABLE_NODES = MaxNodes
 ) (
     input logic clk_i,
     // Assertions sample the reset in disable iff, which is not a second reset use.
@@ -112,7 +113,8 @@ module cld_router
   // Tables, lookahead and port selection
   cld_route #(
       .CFG(CFG),
-      .flit_t(flit_t)
+      .flit_t(flit_t),
+      .TABLE_NODES(TABLE_NODES)
   ) u_route (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
