@@ -49,14 +49,15 @@ module cld_route
 );
 
   localparam int unsigned EntryIndexWidth = $clog2(MaxNodes);
-  localparam int unsigned TableIndexWidth = (TABLE_NODES > 1) ? $clog2(TABLE_NODES) : 1;
+  localparam int unsigned Entries = TABLE_NODES;
+  localparam int unsigned TableIndexWidth = (Entries > 1) ? $clog2(Entries) : 1;
   localparam logic [CfgOffsetWidth-1:0] TableLimit = 12'h100;
   localparam cld_due_t HopCycles = cld_due_t'(3);
   localparam cld_due_t LateLevel1 = cld_due_t'(4);
   localparam cld_due_t LateLevel2 = cld_due_t'(8);
 
-  cld_table_entry_t [    TABLE_NODES-1:0]                             table_q;
-  cld_table_entry_t [        NumDirs-1:0][TABLE_NODES-1:0]            copy_q;
+  cld_table_entry_t [        Entries-1:0]                             table_q;
+  cld_table_entry_t [        NumDirs-1:0][ Entries-1:0]               copy_q;
   cld_node_t        [        NumDirs-1:0]                             neighbour_id;
   logic             [        NumDirs-1:0]                             neighbour_router;
   logic             [       NumPorts-1:0]                             ejection;
@@ -91,7 +92,7 @@ module cld_route
 
   // Hold fewer entries in a reduced layout build
   // Entries past the table read as zero, which is an invalid entry for both classes.
-  assign entry_in_table = (32'(entry_index) < TABLE_NODES);
+  assign entry_in_table = (32'(entry_index) < Entries);
   assign table_index = TableIndexWidth'(entry_index);
 
   // Write own table and neighbour copies
@@ -129,7 +130,7 @@ module cld_route
   assign cfg_rsp_o = cfg_rsp_q;
 
   for (genvar n = 0; n < MaxNodes; n++) begin : gen_dest_valid
-    if (n < TABLE_NODES) begin : gen_entry
+    if (n < Entries) begin : gen_entry
       assign dest_valid_o[n] = table_q[n].req_valid;
     end else begin : gen_absent
       assign dest_valid_o[n] = 1'b0;
@@ -151,7 +152,7 @@ module cld_route
       dst     = cld_endpoint_t'(in_flit_i[p].payload[EndpointWidth-1:0]);
       rsp     = in_flit_i[p].vc >= VcRspEscape;
       at_dest = (dst.node == node_id_i);
-      entry   = (32'(dst.node) < TABLE_NODES) ? table_q[TableIndexWidth'(dst.node)] : '0;
+      entry   = (32'(dst.node) < Entries) ? table_q[TableIndexWidth'(dst.node)] : '0;
 
       if (p == int'(PortLocal) || port_region_i[p]) begin
         route = '0;
@@ -197,7 +198,7 @@ module cld_route
       next_node       = '0;
       next_route_o[p] = '0;
       if (next_port_i[p] < cld_port_t'(NumDirs) && !ejection[next_port_i[p]]) begin
-        if (32'(next_dst_i[p].node) < TABLE_NODES) begin
+        if (32'(next_dst_i[p].node) < Entries) begin
           entry = copy_q[next_port_i[p][1:0]][TableIndexWidth'(next_dst_i[p].node)];
         end
         next_node = neighbour_id[next_port_i[p][1:0]];
