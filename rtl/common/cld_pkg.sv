@@ -206,6 +206,13 @@ package cld_pkg;
     cld_vc_t vc;
   } cld_credit_t;
 
+  // Control of a buffered flit, all that router stage 1 reads
+  typedef struct packed {
+    logic head;
+    logic tail;
+    cld_route_t route;
+  } cld_front_t;
+
   // Routing table entry, also its register layout
   typedef struct packed {
     logic [NumDirs-1:0] adaptive;
@@ -228,7 +235,7 @@ package cld_pkg;
   } cld_pkt_type_e;
 
   typedef enum logic [1:0] {
-    RespOkay = 2'b00,
+    RespOkay   = 2'b00,
     RespExOkay = 2'b01,
     RespSlvErr = 2'b10,
     RespDecErr = 2'b11

@@ -16,11 +16,11 @@ module cld_input_unit
     input  flit_t   flit_i,
     output credit_t credit_o,
 
-    // Front flit of every VC, taken from the buffer or bypassed from the input register
-    output logic  [NumVcs-1:0] front_valid_o,
-    output flit_t [NumVcs-1:0] front_flit_o,
+    // Front control of every VC for stage 1, past a flit granted in the previous cycle
+    output logic       [NumVcs-1:0] front_valid_o,
+    output cld_front_t [NumVcs-1:0] front_o,
 
-    // Per-VC state
+    // Per-VC state as stage 1 sees it
     output logic      [NumVcs-1:0]                    active_o,
     output logic      [NumVcs-1:0]                    sink_o,
     output cld_port_t [NumVcs-1:0]                    out_port_o,
@@ -33,6 +33,9 @@ module cld_input_unit
     input cld_port_t [NumVcs-1:0] alloc_port_i,
     input cld_vc_t   [NumVcs-1:0] alloc_vc_i,
     input logic      [NumVcs-1:0] wait_i,
+
+    // Flit granted in the previous cycle, read from its buffer in stage 2
+    output flit_t read_flit_o,
 
     // Flit on VC 6 or 7, dropped at the input register
     output logic          bad_vc_o,
@@ -49,33 +52,40 @@ module cld_input_unit
     VcSink
   } vc_state_e;
 
-  flit_t                                     in_q;
-  flit_t                                     in_data_q;
-  logic                                      in_valid_q;
-  cld_vc_t                                   in_vc_q;
-  logic                                      in_head_q;
-  logic                                      in_tail_q;
-  vc_state_e [NumVcs-1:0]                    state_q;
-  vc_state_e [NumVcs-1:0]                    state_d;
-  cld_port_t [NumVcs-1:0]                    out_port_q;
-  cld_vc_t   [NumVcs-1:0]                    out_vc_q;
-  logic      [NumVcs-1:0][PatienceWidth-1:0] wait_count_q;
-  credit_t                                   credit_q;
-  credit_t                                   credit_d;
+  flit_t                                      in_q;
+  flit_t                                      in_data_q;
+  logic                                       in_valid_q;
+  cld_vc_t                                    in_vc_q;
+  logic                                       in_head_q;
+  logic                                       in_tail_q;
+  cld_front_t                                 in_front;
+  vc_state_e  [NumVcs-1:0]                    state_q;
+  vc_state_e  [NumVcs-1:0]                    state_d;
+  vc_state_e  [NumVcs-1:0]                    state_seen;
+  cld_port_t  [NumVcs-1:0]                    out_port_q;
+  cld_vc_t    [NumVcs-1:0]                    out_vc_q;
+  logic       [NumVcs-1:0][PatienceWidth-1:0] wait_count_q;
+  credit_t                                    credit_q;
+  credit_t                                    credit_d;
 
-  flit_t     [NumVcs-1:0][      VcDepth-1:0] storage_q;
-  logic      [NumVcs-1:0][      VcDepth-1:0] write_slot_q;
-  logic      [NumVcs-1:0][      VcDepth-1:0] read_slot_q;
-  logic      [NumVcs-1:0][   LevelWidth-1:0] level_q;
-  logic      [NumVcs-1:0][   LevelWidth-1:0] level_d;
-  logic      [NumVcs-1:0]                    empty_d;
-  logic      [NumVcs-1:0][      VcDepth-1:0] read_slot_d;
-  logic      [NumVcs-1:0][        VcDepth:0] front_select_q;
-  logic      [NumVcs-1:0][        VcDepth:0] front_select_d;
-  flit_t     [NumVcs-1:0]                    front_control;
-  logic      [NumVcs-1:0]                    buffer_valid;
-  flit_t     [NumVcs-1:0]                    buffer_flit;
-  logic      [NumVcs-1:0]                    in_here;
+  flit_t      [NumVcs-1:0][      VcDepth-1:0] storage_q;
+  logic       [NumVcs-1:0][      VcDepth-1:0] write_slot_q;
+  logic       [NumVcs-1:0][      VcDepth-1:0] read_slot_q;
+  logic       [NumVcs-1:0][   LevelWidth-1:0] level_q;
+  logic       [NumVcs-1:0][   LevelWidth-1:0] level_d;
+  logic       [NumVcs-1:0]                    pending;
+  logic       [NumVcs-1:0]                    in_here;
+  cld_front_t [NumVcs-1:0]                    first_q;
+  cld_front_t [NumVcs-1:0]                    second_q;
+  cld_front_t [NumVcs-1:0]                    first_d;
+  logic       [NumVcs-1:0][              1:0] first_mark_q;
+  logic       [NumVcs-1:0][              1:0] second_mark_q;
+  cld_route_t [NumVcs-1:0]                    first_route_q;
+  cld_route_t [NumVcs-1:0]                    second_route_q;
+  cld_front_t [NumVcs-1:0]                    second_d;
+  logic       [NumVcs-1:0]                    use_first;
+  logic       [NumVcs-1:0]                    use_second;
+  logic       [NumVcs-1:0]                    use_input;
 
   // Capture the link
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,6 +117,8 @@ module cld_input_unit
     in_q.tail  = in_tail_q;
   end
 
+  assign in_front = '{head: in_q.head, tail: in_q.tail, route: in_q.route};
+
   // Drop a flit on a VC above the last
   // It is written to no buffer and gets no credit, because the sender keeps no credit count
   // for such a VC. The router reports it as a route error.
@@ -114,12 +126,16 @@ module cld_input_unit
   assign bad_vc_dst_o = cld_endpoint_t'(in_q.payload[EndpointWidth-1:0]);
 
   // Buffer each VC
-  // Every arriving flit is written, even one that is bypassed and leaves at once, so the
-  // storage and write slot depend only on the input register. A bypassed flit moves the
-  // read slot past its own entry in the same cycle, which leaves the level at zero.
+  // Every arriving flit is written, even one that is granted at once, so the storage and
+  // write slot depend only on the input register. A flit granted in stage 1 is read from
+  // its slot in the next cycle, which the credit register marks.
   for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+    logic       [VcDepth-1:0] slot_1;
+    logic       [VcDepth-1:0] slot_2;
+    cld_front_t [        2:0] entry;
+
     assign in_here[v] = in_q.valid && (in_q.vc == cld_vc_t'(v));
-    assign buffer_valid[v] = (level_q[v] != '0);
+    assign pending[v] = credit_q.valid && (credit_q.vc == cld_vc_t'(v));
 
     always_ff @(posedge clk_i) begin
       for (int slot = 0; slot < VcDepth; slot++) begin
@@ -129,82 +145,143 @@ module cld_input_unit
       end
     end
 
-    // Step the slots and the level
+    // Step the slots and the level on the stage 2 read
     always_comb begin
-      read_slot_d[v] = read_slot_q[v];
       level_d[v] = level_q[v];
-      if (pop_i[v]) begin
-        read_slot_d[v] = {read_slot_q[v][VcDepth-2:0], read_slot_q[v][VcDepth-1]};
-      end
-      if (in_here[v] && !pop_i[v]) begin
+      if (in_here[v] && !pending[v]) begin
         level_d[v] = level_q[v] + 1'b1;
-      end else if (pop_i[v] && !in_here[v]) begin
+      end else if (pending[v] && !in_here[v]) begin
         level_d[v] = level_q[v] - 1'b1;
       end
-
-      // Decide emptiness from the old level, which keeps the level adder off the grant path
-      empty_d[v] = ((level_q[v] == '0) && (pop_i[v] || !in_here[v])) ||
-          ((level_q[v] == LevelWidth'(1)) && pop_i[v] && !in_here[v]);
-      front_select_d[v] = {empty_d[v], read_slot_d[v] & {VcDepth{!empty_d[v]}}};
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        write_slot_q[v]   <= VcDepth'(1);
-        read_slot_q[v]    <= VcDepth'(1);
-        level_q[v]        <= '0;
-        front_select_q[v] <= {1'b1, VcDepth'(0)};
+        write_slot_q[v] <= VcDepth'(1);
+        read_slot_q[v]  <= VcDepth'(1);
+        level_q[v]      <= '0;
       end else begin
         if (in_here[v]) begin
           write_slot_q[v] <= {write_slot_q[v][VcDepth-2:0], write_slot_q[v][VcDepth-1]};
         end
-        read_slot_q[v]    <= read_slot_d[v];
-        level_q[v]        <= level_d[v];
-        front_select_q[v] <= front_select_d[v];
+        if (pending[v]) begin
+          read_slot_q[v] <= {read_slot_q[v][VcDepth-2:0], read_slot_q[v][VcDepth-1]};
+        end
+        level_q[v] <= level_d[v];
       end
     end
 
-    // Read the front entry
-    // The head, tail and route feed allocation and come through their own one-hot select,
-    // which keeps them off the high-fanout select of the payload.
+    // Read the control of the first three entries
+    assign slot_1 = {read_slot_q[v][VcDepth-2:0], read_slot_q[v][VcDepth-1]};
+    assign slot_2 = {slot_1[VcDepth-2:0], slot_1[VcDepth-1]};
+
     always_comb begin
-      buffer_flit[v]   = '0;
-      front_control[v] = in_q & {$bits(flit_t) {front_select_q[v][VcDepth]}};
+      entry = '0;
       for (int slot = 0; slot < VcDepth; slot++) begin
-        buffer_flit[v] |= storage_q[v][slot] & {$bits(flit_t) {read_slot_q[v][slot]}};
-        front_control[v] |= storage_q[v][slot] & {$bits(flit_t) {front_select_q[v][slot]}};
+        entry[0] |= cld_front_t'({storage_q[v][slot].head, storage_q[v][slot].tail,
+                                  storage_q[v][slot].route}) & {$bits(
+            cld_front_t
+        ) {read_slot_q[v][slot]}};
+        entry[1] |= cld_front_t'({storage_q[v][slot].head, storage_q[v][slot].tail,
+                                  storage_q[v][slot].route}) & {$bits(
+            cld_front_t
+        ) {slot_1[slot]}};
+        entry[2] |= cld_front_t'({storage_q[v][slot].head, storage_q[v][slot].tail,
+                                  storage_q[v][slot].route}) & {$bits(
+            cld_front_t
+        ) {slot_2[slot]}};
       end
     end
 
+    // Load the control of buffer entries 0 and 1 as they stand after this cycle
+    // A pending flit leaves at the end of this cycle, so the entries move up by one.
     always_comb begin
-      front_flit_o[v]       = buffer_valid[v] ? buffer_flit[v] : in_q;
-      front_flit_o[v].head  = front_control[v].head;
-      front_flit_o[v].tail  = front_control[v].tail;
-      front_flit_o[v].route = front_control[v].route;
+      first_d[v]  = in_front;
+      second_d[v] = in_front;
+      if (pending[v]) begin
+        if (level_q[v] >= LevelWidth'(2)) begin
+          first_d[v] = entry[1];
+        end
+        if (level_q[v] >= LevelWidth'(3)) begin
+          second_d[v] = entry[2];
+        end
+      end else begin
+        if (level_q[v] >= LevelWidth'(1)) begin
+          first_d[v] = entry[0];
+        end
+        if (level_q[v] >= LevelWidth'(2)) begin
+          second_d[v] = entry[1];
+        end
+      end
     end
 
-    assign front_valid_o[v] = !front_select_q[v][VcDepth] || in_here[v];
+    // Only the head and tail marks are reset, because the route is read only with them
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_mark_q[v]  <= '0;
+        second_mark_q[v] <= '0;
+      end else begin
+        first_mark_q[v]  <= {first_d[v].head, first_d[v].tail};
+        second_mark_q[v] <= {second_d[v].head, second_d[v].tail};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      first_route_q[v]  <= first_d[v].route;
+      second_route_q[v] <= second_d[v].route;
+    end
+
+    assign first_q[v] = '{
+            head: first_mark_q[v][1],
+            tail: first_mark_q[v][0],
+            route: first_route_q[v]
+        };
+    assign second_q[v] = '{
+            head: second_mark_q[v][1],
+            tail: second_mark_q[v][0],
+            route: second_route_q[v]
+        };
+
+    // Present the front to stage 1, skipping a pending flit
+    assign use_first[v] = !pending[v] && (level_q[v] != '0);
+    assign use_second[v] = pending[v] && (level_q[v] >= LevelWidth'(2));
+    assign use_input[v] = in_here[v] &&
+        (pending[v] ? (level_q[v] == LevelWidth'(1)) : (level_q[v] == '0));
+
+    assign front_valid_o[v] = use_first[v] || use_second[v] || use_input[v];
+    assign front_o[v] = (first_q[v] & {$bits(
+        cld_front_t
+    ) {use_first[v]}}) | (second_q[v] & {$bits(
+        cld_front_t
+    ) {use_second[v]}}) | (in_front & {$bits(
+        cld_front_t
+    ) {use_input[v]}});
+  end
+
+  // Read the pending flit for stage 2
+  always_comb begin
+    read_flit_o = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      for (int slot = 0; slot < VcDepth; slot++) begin
+        read_flit_o |= storage_q[v][slot] & {$bits(flit_t) {pending[v] && read_slot_q[v][slot]}};
+      end
+    end
   end
 
   // Advance VC state
+  // Stage 1 sees the state after the pending flit has left, and a VC grant wins over the
+  // read of a tail in the same cycle.
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      state_d[v] = state_q[v];
-      unique case (state_q[v])
-        VcIdle: begin
-          if (alloc_i[v] && !(pop_i[v] && front_flit_o[v].tail)) begin
-            state_d[v] = VcActive;
-          end else if (pop_i[v] && front_flit_o[v].route.unroutable && !front_flit_o[v].tail) begin
-            state_d[v] = VcSink;
-          end
+      state_seen[v] = state_q[v];
+      if (pending[v]) begin
+        if (first_q[v].tail) begin
+          state_seen[v] = VcIdle;
+        end else if (state_q[v] == VcIdle && first_q[v].head && first_q[v].route.unroutable) begin
+          state_seen[v] = VcSink;
         end
-        VcActive, VcSink: begin
-          if (pop_i[v] && front_flit_o[v].tail) begin
-            state_d[v] = VcIdle;
-          end
-        end
-        default: state_d[v] = VcIdle;
-      endcase
+      end
+      state_d[v] = alloc_i[v] ? VcActive : state_seen[v];
     end
   end
 
@@ -230,7 +307,7 @@ module cld_input_unit
     end
   end
 
-  // Return a credit for the flit that leaves
+  // Return a credit for the granted flit
   always_comb begin
     credit_d = '0;
     for (int v = 0; v < NumVcs; v++) begin
@@ -251,15 +328,15 @@ module cld_input_unit
 
   // Outputs
   for (genvar v = 0; v < NumVcs; v++) begin : gen_state_out
-    assign active_o[v] = (state_q[v] == VcActive);
-    assign sink_o[v]   = (state_q[v] == VcSink);
+    assign active_o[v] = (state_seen[v] == VcActive);
+    assign sink_o[v]   = (state_seen[v] == VcSink);
   end
 
   assign out_port_o   = out_port_q;
   assign out_vc_o     = out_vc_q;
   assign wait_count_o = wait_count_q;
   assign credit_o     = credit_q;
-  assign idle_o       = (in_here == '0) && (buffer_valid == '0);
+  assign idle_o       = (in_here == '0) && (level_q == '0);
 
 `ifndef SYNTHESIS
   // Track packets open at the input register
@@ -279,9 +356,11 @@ module cld_input_unit
 
   // Collect violations per VC
   logic [NumVcs-1:0] pop_empty;
+  logic [NumVcs-1:0] read_empty;
   logic [NumVcs-1:0] overflow;
   logic [NumVcs-1:0] level_high;
   logic [NumVcs-1:0] slot_split;
+  logic [NumVcs-1:0] first_wrong;
   logic [NumVcs-1:0] body_idle;
   logic [NumVcs-1:0] head_open;
   logic [NumVcs-1:0] body_closed;
@@ -290,15 +369,24 @@ module cld_input_unit
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       pop_empty[v] = pop_i[v] && !front_valid_o[v];
+      read_empty[v] = pending[v] && level_q[v] == '0;
       overflow[v] = in_here[v] && level_q[v] >= LevelWidth'(VcDepth);
       level_high[v] = level_q[v] > LevelWidth'(VcDepth);
       slot_split[v] = !$onehot(write_slot_q[v]) || !$onehot(read_slot_q[v]) ||
-          (front_select_q[v] != {!buffer_valid[v], read_slot_q[v] & {VcDepth{buffer_valid[v]}}}) ||
           ((level_q[v] == '0) && (write_slot_q[v] != read_slot_q[v]));
-      body_idle[v] = front_valid_o[v] && state_q[v] == VcIdle && !front_flit_o[v].head;
-      head_open[v] = in_here[v] && in_q.head && arrival_open_q[v];
+      first_wrong[v] = 1'b0;
+      for (int slot = 0; slot < VcDepth; slot++) begin
+        if (level_q[v] != '0 && read_slot_q[v][slot] &&
+            (storage_q[v][slot].head != first_q[v].head ||
+             storage_q[v][slot].tail != first_q[v].tail ||
+             storage_q[v][slot].route != first_q[v].route)) begin
+          first_wrong[v] = 1'b1;
+        end
+      end
+      body_idle[v]   = front_valid_o[v] && state_seen[v] == VcIdle && !front_o[v].head;
+      head_open[v]   = in_here[v] && in_q.head && arrival_open_q[v];
       body_closed[v] = in_here[v] && !in_q.head && !arrival_open_q[v];
-      alloc_busy[v] = alloc_i[v] && !(state_q[v] == VcIdle && front_valid_o[v]);
+      alloc_busy[v]  = alloc_i[v] && !(state_seen[v] == VcIdle && front_valid_o[v]);
     end
   end
 
@@ -307,7 +395,10 @@ module cld_input_unit
   else $error("cld_input_unit: more than one flit leaves in a cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_empty == '0)
-  else $error("cld_input_unit: credit returned for an empty VC");
+  else $error("cld_input_unit: flit granted on an empty VC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_empty == '0)
+  else $error("cld_input_unit: granted flit missing from its buffer");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) overflow == '0)
   else $error("cld_input_unit: buffer overflow");
@@ -317,6 +408,9 @@ module cld_input_unit
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_split == '0)
   else $error("cld_input_unit: buffer slots out of step with the level");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_wrong == '0)
+  else $error("cld_input_unit: front control differs from the buffer entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) body_idle == '0)
   else $error("cld_input_unit: body flit without a packet open on its VC");

@@ -45,7 +45,8 @@ module cld_router
 
   // Input VC state
   logic           [NumPorts-1:0][NumVcs-1:0]                    front_valid;
-  flit_t          [NumPorts-1:0][NumVcs-1:0]                    front_flit;
+  cld_front_t     [NumPorts-1:0][NumVcs-1:0]                    front;
+  flit_t          [NumPorts-1:0]                                read_flit;
   logic           [NumPorts-1:0][NumVcs-1:0]                    active;
   logic           [NumPorts-1:0][NumVcs-1:0]                    sink;
   cld_port_t      [NumPorts-1:0][NumVcs-1:0]                    out_port;
@@ -78,6 +79,9 @@ module cld_router
   logic           [NumPorts-1:0][NumVcs-1:0]                    sw_req;
   logic           [NumPorts-1:0][NumVcs-1:0]                    sw_spec;
   logic           [NumPorts-1:0][NumVcs-1:0]                    sw_sink;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sw_vc_first;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sw_head;
+  logic           [NumPorts-1:0][NumVcs-1:0]                    sw_tail;
   logic           [NumPorts-1:0][NumVcs-1:0][ SwLevelWidth-1:0] sw_level;
   cld_port_t      [NumPorts-1:0][NumVcs-1:0]                    sw_port;
   cld_vc_t        [NumPorts-1:0][NumVcs-1:0]                    sw_vc;
@@ -93,8 +97,6 @@ module cld_router
   cld_port_t      [NumPorts-1:0]                                next_port;
   logic           [NumPorts-1:0]                                next_rsp;
   cld_due_t       [NumPorts-1:0]                                next_due;
-  cld_due_t       [NumPorts-1:0]                                next_due_q;
-  cld_endpoint_t  [NumPorts-1:0]                                next_dst_q;
   cld_port_t      [NumPorts-1:0]                                next_port_q;
   logic           [NumPorts-1:0]                                next_rsp_q;
   cld_route_t     [NumPorts-1:0]                                next_route;
@@ -102,7 +104,6 @@ module cld_router
   // Route errors
   logic           [NumPorts-1:0]                                error_port;
   cld_route_err_t                                               route_err_d;
-  cld_route_err_t                                               route_err_q;
   cld_route_err_t                                               bad_err_d;
   cld_route_err_t                                               bad_err_q;
   cld_route_err_t                                               route_err_out;
@@ -126,10 +127,10 @@ module cld_router
       .dest_valid_o(dest_valid_o),
       .in_flit_i(in_flit_i),
       .in_route_o(in_route),
-      .next_dst_i(next_dst_q),
+      .next_dst_i(next_dst),
       .next_port_i(next_port_q),
       .next_rsp_i(next_rsp_q),
-      .next_due_i(next_due_q),
+      .next_due_i(next_due),
       .next_route_o(next_route),
       .head_i(head_routable),
       .head_route_i(head_route),
@@ -159,7 +160,7 @@ module cld_router
         .flit_i(in_flit[p]),
         .credit_o(in_credit_o[p]),
         .front_valid_o(front_valid[p]),
-        .front_flit_o(front_flit[p]),
+        .front_o(front[p]),
         .active_o(active[p]),
         .sink_o(sink[p]),
         .out_port_o(out_port[p]),
@@ -170,6 +171,7 @@ module cld_router
         .alloc_port_i(vc_req_port[p]),
         .alloc_vc_i(vc_req_vc[p]),
         .wait_i(head_routable[p] & ~vc_gnt[p]),
+        .read_flit_o(read_flit[p]),
         .bad_vc_o(bad_vc[p]),
         .bad_vc_dst_o(bad_vc_dst[p]),
         .idle_o(input_idle[p])
@@ -181,9 +183,9 @@ module cld_router
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         head_waiting[p][v]    = front_valid[p][v] && !active[p][v] && !sink[p][v];
-        head_route[p][v]      = front_flit[p][v].route;
-        head_unroutable[p][v] = head_waiting[p][v] && front_flit[p][v].route.unroutable;
-        head_routable[p][v]   = head_waiting[p][v] && !front_flit[p][v].route.unroutable;
+        head_route[p][v]      = front[p][v].route;
+        head_unroutable[p][v] = head_waiting[p][v] && front[p][v].route.unroutable;
+        head_routable[p][v]   = head_waiting[p][v] && !front[p][v].route.unroutable;
       end
     end
   end
@@ -219,6 +221,9 @@ module cld_router
         sw_req[p][v]   = 1'b0;
         sw_spec[p][v]  = 1'b0;
         sw_sink[p][v]  = 1'b0;
+        sw_vc_first[p][v] = 1'b0;
+        sw_head[p][v]  = front[p][v].head;
+        sw_tail[p][v]  = front[p][v].tail;
         sw_level[p][v] = express ? LevelExpressTop : LevelActive;
         sw_port[p][v]  = active[p][v] ? out_port[p][v] : vc_req_port[p][v];
         sw_vc[p][v]    = active[p][v] ? out_vc[p][v] : vc_req_vc[p][v];
@@ -234,10 +239,11 @@ module cld_router
         end else if (head_routable[p][v] && vc_req[p][v]) begin
           // Request only an output VC that can be granted now, so a head waiting for a
           // held VC never takes the input port from the other VCs.
-          sw_req[p][v] = out_ready[vc_req_port[p][v]][vc_req_vc[p][v]];
+          sw_req[p][v]  = out_ready[vc_req_port[p][v]][vc_req_vc[p][v]];
           sw_spec[p][v] = 1'b1;
           if (express) begin
             sw_level[p][v] = LevelExpress + SwLevelWidth'(urgency[p][v]);
+            sw_vc_first[p][v] = 1'b1;
           end else begin
             sw_level[p][v] = LevelSpeculative;
           end
@@ -279,14 +285,17 @@ module cld_router
       .req_i(sw_req),
       .req_spec_i(sw_spec),
       .req_sink_i(sw_sink),
+      .req_vc_first_i(sw_vc_first),
+      .req_head_i(sw_head),
+      .req_tail_i(sw_tail),
       .req_level_i(sw_level),
       .req_port_i(sw_port),
       .req_vc_i(sw_vc),
-      .front_flit_i(front_flit),
       .vc_gnt_i(vc_gnt),
       .win_o(sw_win),
-      .next_route_i(next_route),
       .pop_o(pop),
+      .read_flit_i(read_flit),
+      .next_route_i(next_route),
       .sent_o(sent),
       .sent_vc_o(sent_vc),
       .sent_head_o(sent_head),
@@ -294,53 +303,50 @@ module cld_router
       .out_flit_o(out_flit_o)
   );
 
-  // Collect each input winner for the lookahead
-  always_comb begin
+  // Register the output port and class of each input winner for the lookahead
+  // They load with the input grant and are used only with a crossbar select, so they have no
+  // reset.
+  always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPorts; p++) begin
-      next_dst[p]  = '0;
-      next_port[p] = '0;
-      next_rsp[p]  = 1'b0;
-      next_due[p]  = '0;
-      for (int v = 0; v < NumVcs; v++) begin
-        next_dst[p] |= cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]) &
-            {EndpointWidth{sw_win[p][v]}};
-        next_port[p] |= sw_port[p][v] & {$bits(cld_port_t){sw_win[p][v]}};
-        next_rsp[p] |= sw_win[p][v] && (v >= int'(VcRspEscape));
-        next_due[p] |= front_flit[p][v].route.due & {DueWidth{sw_win[p][v]}};
+      if (sw_win[p] != '0) begin
+        next_port_q[p] <= next_port[p];
+        next_rsp_q[p]  <= next_rsp[p];
       end
     end
   end
 
-  // Register the winner beside the switch input register
-  // The table copy is read from these in the crossbar cycle, off the allocation path. They
-  // load with the switch register and are used only with it, so they have no reset.
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      if (sw_win[p] != '0) begin
-        next_dst_q[p]  <= next_dst[p];
-        next_port_q[p] <= next_port[p];
-        next_rsp_q[p]  <= next_rsp[p];
-        next_due_q[p]  <= next_due[p];
+      next_port[p] = '0;
+      next_rsp[p]  = 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        next_port[p] |= sw_port[p][v] & {$bits(cld_port_t) {sw_win[p][v]}};
+        next_rsp[p] |= sw_win[p][v] && (v >= int'(VcRspEscape));
       end
+    end
+  end
+
+  // Take the destination and schedule stamp from the flit read in stage 2
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      next_dst[p] = cld_endpoint_t'(read_flit[p].payload[EndpointWidth-1:0]);
+      next_due[p] = read_flit[p].route.due;
     end
   end
 
   // Report sunk heads
-  // An unroutable head leaves whenever its input grant is won, so the input grant stands in
-  // for the pop here and keeps the output arbitration off this register. At most one head
-  // is sunk per cycle, so the fields are merged by AND-OR.
+  // Every head read with an unroutable mark is being sunk, and at most one is sunk per cycle,
+  // so the fields are merged by AND-OR.
   always_comb begin
     route_err_d = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        logic sunk;
-        sunk = sw_win[p][v] && head_unroutable[p][v];
-        route_err_d.valid |= sunk;
-        route_err_d.in_port |= cld_port_t'(p) & {$bits(cld_port_t){sunk}};
-        route_err_d.dst |= cld_endpoint_t'(front_flit[p][v].payload[EndpointWidth-1:0]) &
-            {EndpointWidth{sunk}};
-        route_err_d.rsp_class |= sunk && (v >= int'(VcRspEscape));
-      end
+      logic sunk;
+      sunk = in_credit_o[p].valid && read_flit[p].head && read_flit[p].route.unroutable;
+      route_err_d.valid |= sunk;
+      route_err_d.in_port |= cld_port_t'(p) & {$bits(cld_port_t) {sunk}};
+      route_err_d.dst |= cld_endpoint_t'(read_flit[p].payload[EndpointWidth-1:0]) &
+          {EndpointWidth{sunk}};
+      route_err_d.rsp_class |= sunk && (in_credit_o[p].vc >= VcRspEscape);
     end
     route_err_d.node = route_err_d.valid ? node_id_i : '0;
   end
@@ -359,20 +365,18 @@ module cld_router
     bad_err_d.node = bad_err_d.valid ? node_id_i : '0;
   end
 
-  // Register the report twice, so it appears in the cycle a routable head would have
-  // reached the output link.
-  // A flit on VC 6 or 7 joins after the first register to stay off the switch grant path,
-  // and gives way to a head sunk in the same cycle.
+  // Register the report, so it appears in the cycle a routable head would have reached the
+  // output link
+  // A flit on VC 6 or 7 is registered once more to reach the same cycle, and gives way to a
+  // head sunk in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_err_q   <= '0;
       bad_err_q     <= '0;
       route_err_out <= '0;
       idle_q        <= 1'b0;
     end else begin
-      route_err_q   <= route_err_d;
       bad_err_q     <= bad_err_d;
-      route_err_out <= route_err_q.valid ? route_err_q : bad_err_q;
+      route_err_out <= route_err_d.valid ? route_err_d : bad_err_q;
       idle_q        <= (input_idle == '1) && outputs_idle;
     end
   end

@@ -17,20 +17,25 @@ module cld_sw_alloc_xbar
     input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_i,
     input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_spec_i,
     input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_sink_i,
+    input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_vc_first_i,
+    input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_head_i,
+    input logic      [NUM_PORTS-1:0][NumVcs-1:0]                 req_tail_i,
     input logic      [NUM_PORTS-1:0][NumVcs-1:0][LevelWidth-1:0] req_level_i,
     input cld_port_t [NUM_PORTS-1:0][NumVcs-1:0]                 req_port_i,
     input cld_vc_t   [NUM_PORTS-1:0][NumVcs-1:0]                 req_vc_i,
-    input flit_t     [NUM_PORTS-1:0][NumVcs-1:0]                 front_flit_i,
 
     // VC allocation of the same cycle, for speculative heads
     input logic [NUM_PORTS-1:0][NumVcs-1:0] vc_gnt_i,
 
-    // Winner of each input port, and the next-hop route of the flit in its switch register
-    output logic       [NUM_PORTS-1:0][NumVcs-1:0] win_o,
-    input  cld_route_t [NUM_PORTS-1:0]             next_route_i,
+    // Winner of each input port
+    output logic [NUM_PORTS-1:0][NumVcs-1:0] win_o,
 
-    // Flits leaving the input VCs
+    // Flits granted to leave the input VCs
     output logic [NUM_PORTS-1:0][NumVcs-1:0] pop_o,
+
+    // Flits read from the input buffers in stage 2, and the next-hop route of each
+    input flit_t      [NUM_PORTS-1:0] read_flit_i,
+    input cld_route_t [NUM_PORTS-1:0] next_route_i,
 
     // Flits leaving each output port
     output logic    [NUM_PORTS-1:0] sent_o,
@@ -48,11 +53,13 @@ module cld_sw_alloc_xbar
   logic      [NUM_PORTS-1:0]                                 input_any;
   logic      [NUM_PORTS-1:0]                                 win_spec;
   logic      [NUM_PORTS-1:0]                                 win_sink;
+  logic      [NUM_PORTS-1:0]                                 win_vc_first;
+  logic      [NUM_PORTS-1:0]                                 win_head;
+  logic      [NUM_PORTS-1:0]                                 win_tail;
   logic      [NUM_PORTS-1:0]                                 win_vc_ok;
   logic      [NUM_PORTS-1:0][LevelWidth-1:0]                 win_level;
   cld_port_t [NUM_PORTS-1:0]                                 win_port;
   cld_vc_t   [NUM_PORTS-1:0]                                 win_vc;
-  flit_t     [NUM_PORTS-1:0]                                 win_flit;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 output_req;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0][LevelWidth-1:0] output_level;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 output_gnt;
@@ -66,8 +73,7 @@ module cld_sw_alloc_xbar
   logic      [NUM_PORTS-1:0]                                 input_used;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 select_d;
   logic      [NUM_PORTS-1:0][ NUM_PORTS-1:0]                 select_q;
-  flit_t     [NUM_PORTS-1:0]                                 switch_d;
-  flit_t     [NUM_PORTS-1:0]                                 switch_q;
+  cld_vc_t   [NUM_PORTS-1:0]                                 switch_vc_q;
   flit_t     [NUM_PORTS-1:0]                                 switch_route;
   flit_t     [NUM_PORTS-1:0]                                 out_d;
   flit_t     [NUM_PORTS-1:0]                                 out_data_q;
@@ -119,15 +125,16 @@ module cld_sw_alloc_xbar
       win_spec[p]  = |(input_gnt[p] & req_spec_i[p]);
       win_sink[p]  = |(input_gnt[p] & req_sink_i[p]);
       win_vc_ok[p] = |(input_gnt[p] & vc_gnt_i[p]);
+      win_vc_first[p] = |(input_gnt[p] & req_vc_first_i[p]);
+      win_head[p]  = |(input_gnt[p] & req_head_i[p]);
+      win_tail[p]  = |(input_gnt[p] & req_tail_i[p]);
       win_level[p] = '0;
       win_port[p]  = '0;
       win_vc[p]    = '0;
-      win_flit[p]  = '0;
       for (int v = 0; v < NumVcs; v++) begin
         win_level[p] |= req_level_i[p][v] & {LevelWidth{input_gnt[p][v]}};
-        win_port[p]  |= req_port_i[p][v] & {$bits(cld_port_t){input_gnt[p][v]}};
-        win_vc[p]    |= req_vc_i[p][v] & {$bits(cld_vc_t){input_gnt[p][v]}};
-        win_flit[p]  |= front_flit_i[p][v] & {$bits(flit_t){input_gnt[p][v]}};
+        win_port[p] |= req_port_i[p][v] & {$bits(cld_port_t) {input_gnt[p][v]}};
+        win_vc[p] |= req_vc_i[p][v] & {$bits(cld_vc_t) {input_gnt[p][v]}};
       end
     end
   end
@@ -135,11 +142,14 @@ module cld_sw_alloc_xbar
   assign win_o = input_gnt;
 
   // Request output ports
+  // An express head asks for its output only with its VC grant of this cycle, so the output
+  // arbiter never picks an express head that VC allocation passed over.
   always_comb begin
     output_req   = '0;
     output_level = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (input_any[p] && !win_sink[p] && int'(win_port[p]) < NUM_PORTS) begin
+      if (input_any[p] && !win_sink[p] && (!win_vc_first[p] || win_vc_ok[p]) &&
+          int'(win_port[p]) < NUM_PORTS) begin
         output_req[win_port[p]][p]   = 1'b1;
         output_level[win_port[p]][p] = win_level[p];
       end
@@ -189,47 +199,37 @@ module cld_sw_alloc_xbar
       sent_tail_o[o] = 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         select_d[o][p] = output_gnt[o][p] && input_sent[p];
-        sent_vc_o[o] |= win_vc[p] & {$bits(cld_vc_t){select_d[o][p]}};
-        sent_head_o[o] |= win_flit[p].head && select_d[o][p];
-        sent_tail_o[o] |= win_flit[p].tail && select_d[o][p];
+        sent_vc_o[o] |= win_vc[p] & {$bits(cld_vc_t) {select_d[o][p]}};
+        sent_head_o[o] |= win_head[p] && select_d[o][p];
+        sent_tail_o[o] |= win_tail[p] && select_d[o][p];
       end
       sent_o[o] = |select_d[o];
     end
   end
 
-  // Load the switch input registers
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      switch_d[p]       = win_flit[p];
-      switch_d[p].valid = input_sent[p];
-      switch_d[p].vc    = win_vc[p];
-    end
-  end
-
-  // A switch register is read only while its select bit is set, so the flit itself has no reset.
+  // Register the crossbar selects and the output VC of each input winner
+  // The flit itself is read from its input buffer in the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      select_q <= '0;
+      select_q    <= '0;
+      switch_vc_q <= '0;
     end else begin
       select_q <= select_d;
-    end
-  end
-
-  // Load the flit on any input grant and take only the valid bit from the output
-  // arbitration, which keeps the output grant off the enable of every data bit.
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (input_any[p]) begin
-        switch_q[p] <= switch_d[p];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (input_sent[p]) begin
+          switch_vc_q[p] <= win_vc[p];
+        end
       end
     end
   end
 
-  // Merge the lookahead route into heads
+  // Merge the output VC and the lookahead route into the flits read in stage 2
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      switch_route[p] = switch_q[p];
-      if (switch_q[p].head) begin
+      switch_route[p]       = read_flit_i[p];
+      switch_route[p].valid = 1'b1;
+      switch_route[p].vc    = switch_vc_q[p];
+      if (read_flit_i[p].head) begin
         switch_route[p].route = next_route_i[p];
       end
     end
@@ -240,7 +240,7 @@ module cld_sw_alloc_xbar
     for (int o = 0; o < NUM_PORTS; o++) begin
       out_d[o] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        out_d[o] |= switch_route[p] & {$bits(flit_t){select_q[o][p]}};
+        out_d[o] |= switch_route[p] & {$bits(flit_t) {select_q[o][p]}};
       end
     end
   end
