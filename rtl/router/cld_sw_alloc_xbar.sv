@@ -148,9 +148,8 @@ module cld_sw_alloc_xbar
     output_req   = '0;
     output_level = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (input_any[p] && !win_sink[p] && (!win_vc_first[p] || win_vc_ok[p]) &&
-          int'(win_port[p]) < NUM_PORTS) begin
-        output_req[win_port[p]][p]   = 1'b1;
+      if (input_any[p] && !win_sink[p] && int'(win_port[p]) < NUM_PORTS) begin
+        output_req[win_port[p]][p]   = !win_vc_first[p] || win_vc_ok[p];
         output_level[win_port[p]][p] = win_level[p];
       end
     end

@@ -42,6 +42,10 @@ module cld_vc_alloc
 
   logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  busy_q;
   logic         [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_count;
+  logic         [NUM_PORTS-1:0]                                  sent_q;
+  cld_vc_t      [NUM_PORTS-1:0]                                  sent_vc_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  charge;
   logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  grantable;
   logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  allocated;
   logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  send;
@@ -63,7 +67,7 @@ module cld_vc_alloc
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int w = 0; w < NumVcs; w++) begin
         if (w == int'(VcReqAdaptive) || w == int'(VcRspAdaptive)) begin
-          grantable[o][w] = !busy_q[o][w] && (ejection_i[o] || credit_q[o][w] == FullCredit);
+          grantable[o][w] = !busy_q[o][w] && (ejection_i[o] || credit_count[o][w] == FullCredit);
         end else begin
           grantable[o][w] = !busy_q[o][w];
         end
@@ -186,20 +190,29 @@ module cld_vc_alloc
   end
 
   // Track holders and credits
+  // The holder is updated at the grant. The credit count is charged in the next cycle from a
+  // register, which keeps the counter off the end of the switch grant path, and the count
+  // that allocation sees has the pending charge taken off.
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int w = 0; w < NumVcs; w++) begin
         send[o][w] = sent_i[o] && sent_vc_i[o] == cld_vc_t'(w);
+        charge[o][w] = sent_q[o] && sent_vc_q[o] == cld_vc_t'(w);
         back[o][w] = credit_i[o].valid && credit_i[o].vc == cld_vc_t'(w);
+        credit_count[o][w] = credit_q[o][w] - CreditWidth'(charge[o][w]);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q   <= '0;
-      credit_q <= {(NUM_PORTS * NumVcs) {FullCredit}};
+      busy_q    <= '0;
+      credit_q  <= {(NUM_PORTS * NumVcs) {FullCredit}};
+      sent_q    <= '0;
+      sent_vc_q <= '0;
     end else begin
+      sent_q    <= sent_i;
+      sent_vc_q <= sent_vc_i;
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int w = 0; w < NumVcs; w++) begin
           if (send[o][w] && sent_tail_i[o]) begin
@@ -208,9 +221,9 @@ module cld_vc_alloc
             busy_q[o][w] <= 1'b1;
           end
 
-          if (send[o][w] && !back[o][w]) begin
+          if (charge[o][w] && !back[o][w]) begin
             credit_q[o][w] <= credit_q[o][w] - 1'b1;
-          end else if (back[o][w] && !send[o][w]) begin
+          end else if (back[o][w] && !charge[o][w]) begin
             credit_q[o][w] <= credit_q[o][w] + 1'b1;
           end
         end
@@ -223,7 +236,7 @@ module cld_vc_alloc
     idle_o = 1'b1;
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int w = 0; w < NumVcs; w++) begin
-        if (busy_q[o][w] || credit_q[o][w] != FullCredit) begin
+        if (busy_q[o][w] || credit_q[o][w] != FullCredit || charge[o][w]) begin
           idle_o = 1'b0;
         end
       end
@@ -231,7 +244,7 @@ module cld_vc_alloc
   end
 
   assign grantable_o = grantable;
-  assign credit_o    = credit_q;
+  assign credit_o    = credit_count;
 
 `ifndef SYNTHESIS
   // Track packets open on each output VC
@@ -268,8 +281,8 @@ module cld_vc_alloc
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int w = 0; w < NumVcs; w++) begin
         credit_high[o][w]   = credit_q[o][w] > FullCredit;
-        sent_dry[o][w]      = send[o][w] && credit_q[o][w] == '0;
-        credit_spare[o][w]  = back[o][w] && !send[o][w] && credit_q[o][w] == FullCredit;
+        sent_dry[o][w]      = send[o][w] && credit_count[o][w] == '0;
+        credit_spare[o][w]  = back[o][w] && !charge[o][w] && credit_q[o][w] == FullCredit;
         head_early[o][w]    = send[o][w] && sent_head_i[o] && open_q[o][w];
         body_stray[o][w]    = send[o][w] && !sent_head_i[o] && !open_q[o][w];
         grant_blocked[o][w] = allocated[o][w] && !grantable[o][w];
