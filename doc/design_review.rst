@@ -12,7 +12,10 @@ express ordering by lateness with port choice by free downstream slots, and
 fall-back at once only when every adaptive VC is held. The reviewer had the
 requirements, the specification and the proposals, and no RTL. Only the
 express ordering ships, and the other two changes were measured on copies
-and dropped (see :doc:`verification_mesh`).
+and dropped (see :doc:`verification_mesh`). Findings P1 to P5 came from a
+review of the router's stage 1 restructure (allocation on control state, the
+buffer read in stage 2, and express heads at the output arbiter only with
+their VC grant), with the same inputs and no RTL.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -290,3 +293,52 @@ and dropped (see :doc:`verification_mesh`).
      - medium
      - The proposed rule was not adopted.
      - the unchanged router tests
+   * - P1
+     - Inputs east and west send request-express and inputs south and north
+       response-express single-flit streams to the local port. North also
+       streams request-express to the east port and west response-express
+       to the north port. The VC arbiters grant the local express VCs to the
+       heads at north and west while the input arbiters of north and west
+       pick their other express VC, so the local output sends no express
+       flit in that cycle although both express VCs were free.
+     - high
+     - Not fixed. Choosing an input port's express head before VC
+       allocation puts the input arbiter's comparison in front of the VC
+       arbiter, or, made a cycle ahead, loses the arbitration bound. The
+       exception is stated (Router, Switch allocation) and listed as a
+       known issue.
+     - ``router/express_two_class_ports`` (expected failure)
+   * - P2
+     - Four inputs contend for one output with request-express packets
+       only. Four credits in a five-cycle loop give the output at most four
+       flits in five cycles, so "sends every cycle" cannot hold for one
+       class.
+     - medium
+     - The every-cycle rule is stated for express heads of both classes.
+       One class alone is limited by the credit loop.
+     - ``router/express_saturate`` (both classes, 1.0), ``router/express_saturate_one_class`` (0.8)
+   * - P3
+     - The output VC credit counter is updated at the switch grant, and
+       its update already used its whole share after the grant in the unit
+       layout of ``cld_vc_alloc``, so removing the input-unit pop from the
+       end of stage 1 shortens nothing.
+     - medium
+     - The counter is charged one cycle after the grant from a register of
+       the sent flit, and allocation sees the count less that pending
+       charge. The holder bit is still cleared at the tail grant.
+     - ``router/stream_escape``, ``router/credit_toggle``, the router checker's credit properties
+   * - P4
+     - The worked example of consecutive grants held P1 to P4 and P5 in the
+       buffer at once, which the four credits of the upstream router do not
+       allow, so the cycles it gave were wrong.
+     - low
+     - The example was corrected.
+     - ``router/tail_then_head``
+   * - P5
+     - The credit register now also marks the flit read in stage 2. If its
+       valid bit were not reset, the first cycle after reset could read an
+       empty buffer and return a credit for a flit never sent.
+     - low
+     - The credit registers, crossbar selects and output VC of each input
+       winner are reset, and the specification lists them.
+     - ``router/reset``, ``router/reset_traffic``

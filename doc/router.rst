@@ -238,10 +238,12 @@ the cycle it is valid in the destination interface's ejection register, one
 cycle after it is on ``local_out_flit_o`` or ``ap_out_flit_o``. A route of h
 router-to-router links takes exactly 3h+4 cycles.
 
-Credits are counted at the grant. The sender lowers its count in the cycle
-of the switch grant, and the receiver returns the credit from its credit
-register in the cycle after its own grant, which is the cycle in which it
-reads the flit from the buffer. The credit loop is five cycles (grant,
+Credits are counted at the grant. The count that allocation sees is lower
+by one from the cycle after the switch grant, and the receiver returns the
+credit from its credit register in the cycle after its own grant, which is
+the cycle in which it reads the flit from the buffer. The counter register
+itself is charged one cycle after the grant from a register of the sent
+flit, and allocation takes the pending charge off its value. The credit loop is five cycles (grant,
 crossbar, link, downstream grant, credit wire), so one VC alone carries at
 most four flits in five cycles.
 
@@ -482,11 +484,19 @@ express head of each class therefore reaches an output arbiter in a cycle,
 and it already holds its VC, so the output arbiter's choice is always sent.
 Among the express heads of one class at one output, the age order of the VC
 arbiter alone decides, and the switch never reverses it. An output that
-several inputs contend for with express heads of one class sends an express
-flit in every cycle in which its express VC has a credit. An express head
-that wins its input arbiter but not its output VC sends nothing from its
-input port in that cycle, as a speculative head that loses VC allocation
-does, and it keeps its place in the input arbiter.
+several inputs contend for with single-flit express packets of both classes
+sends an express flit in every cycle. With one class alone the output sends
+four express flits in five cycles, the limit of the credit loop. An express
+head that wins its input arbiter but not its output VC sends nothing from
+its input port in that cycle, as a speculative head that loses VC
+allocation does, and it keeps its place in the input arbiter.
+
+The VC arbiter does not know the input arbiter's choice. When an input port
+has express heads of both classes waiting for different outputs, the VC
+arbiter can grant the one that its input arbiter passes over. That head
+holds its output VC without being sent, so no other express head of its
+class can use that output in that cycle, and the output can send nothing.
+The head is sent in a later cycle on the top rank.
 
 An arbiter's age order is only updated by a grant that is used. A best-effort
 flit therefore never wins an input or output arbiter against an express flit.
@@ -545,7 +555,8 @@ Reset
 -----
 
 Reset clears the control state of the router: the valid, VC, head and tail
-fields of the input and output registers, the crossbar selects, the buffers'
+fields of the input and output registers, the credit return registers, the
+crossbar selects and the output VC of each input winner, the buffers'
 pointers, the VC states, the credit counters (to 4), the arbiters, the cycle
 counter of the express schedule, the head and tail marks of the buffer
 entry controls, and the tables. The other fields of those registers, the
@@ -601,7 +612,9 @@ Assertions
 Every router unit ends with concurrent assertions. Together they check that no
 credit count exceeds four and no flit is sent without a credit, that no VC
 holds more than four flits in its buffer and input register together, that the
-buffer pointers agree with its level, that one packet at a time holds an output VC from head to
+buffer pointers agree with its level, that a granted flit is in its buffer
+when stage 2 reads it and the control register of buffer entry 0 matches
+the entry, that one packet at a time holds an output VC from head to
 tail, that no head is interleaved into an open packet on a VC, that every
 arbiter grant is one-hot and goes to a requester, that no credit is returned
 for an empty VC or on an absent port, and that escape and express heads keep
