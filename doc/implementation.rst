@@ -45,10 +45,6 @@ cycle that the receiving side keeps for itself. The budgets are set in
      - 30% (625 ps network, 500 ps tile)
      - 40 ps in, 0 ps out
      - The other side reaches the port through its own port logic
-   * - Between two units of one router (layout runs only)
-     - The point of the cycle by which the signal is valid (see below)
-     - 40 ps in, 0 ps out
-     - Stage 1 of the router runs through several units in one cycle
 
 The minimum input delay is the fast-corner clock-to-output delay of a flop
 with no wire, and the minimum output delay takes the next register's hold
@@ -58,74 +54,6 @@ a port sit on a clock tree like the block's own. Counted from the clock
 source, every input of a routed block would arrive one insertion delay early
 (about 270 ps at the slow corner) and fail hold by that much. Before the
 clock tree is built the reference is the ideal clock edge.
-
-Stage 1 of the router (Router, Pipeline) starts at the registers of the input
-units and ends at the input units, the output VC state and the switch input
-registers. On its way it passes ``cld_route``, ``cld_vc_alloc`` and
-``cld_sw_alloc_xbar``, so a request can enter and leave a unit in the same
-cycle. Each port between two units is therefore given the point of the cycle
-by which its signal is valid. The driving unit has until that point (its
-maximum output delay is the rest of the cycle), and the receiving unit starts
-there (its maximum input delay is that point), so the two shares of one port
-add up to one period. Where the router's own gates sit between two units, the
-receiving side is given a somewhat later point than the driving side. The
-points are set in ``syn/budgets.tcl`` and used by the SDCs in ``syn/pnr``.
-
-.. list-table:: Points of the cycle between router units
-   :header-rows: 1
-
-   * - Point
-     - Signals
-     - From
-     - To
-   * - 15% (312 ps)
-     - Buffer fronts, VC state, wait counts, idle
-     - Input unit registers
-     - ``cld_route``, ``cld_sw_alloc_xbar``, router gates
-   * - 20% (417 ps)
-     - Waiting-head flags, after the router's classify gates
-     - Router gates
-     - ``cld_route``
-   * - 30% (625 ps)
-     - Output VC state (grantable, credits, idle)
-     - ``cld_vc_alloc`` registers
-     - Selection registers of ``cld_route``, router gates
-   * - 35% (729 ps)
-     - Output VC requests and express urgency
-     - ``cld_route``
-     - ``cld_vc_alloc``, input unit
-   * - 40% (833 ps)
-     - Switch requests, after the router's output-ready multiplexer
-     - Router gates
-     - ``cld_sw_alloc_xbar``
-   * - 65% (1,354 ps)
-     - VC grants
-     - ``cld_vc_alloc``
-     - ``cld_sw_alloc_xbar``, input unit
-   * - 70% (1,458 ps)
-     - Wait flags, after the router's grant gate
-     - Router gates
-     - Input unit
-   * - 80% (1,666 ps)
-     - Input winners of the switch
-     - ``cld_sw_alloc_xbar``
-     - Router lookahead and error registers
-   * - 85% (1,771 ps)
-     - Pops and sent flits
-     - ``cld_sw_alloc_xbar``
-     - Input unit, ``cld_vc_alloc``
-
-The request-to-grant path of ``cld_vc_alloc`` thus has 30% of the cycle
-(625 ps), the request-to-pop path of the switch allocator 45% (938 ps) and
-its grant-to-pop path 20% (417 ps). The input unit and ``cld_vc_alloc`` keep
-15% (312 ps) from a pop or a sent flit to their registers.
-
-Two unit ports lie outside stage 1. The lookahead of stage 2 leaves the
-winner registers at 10% and reaches the crossbar at 60%, because
-``cld_route`` reads the neighbour's table copy on the way. The flit into an
-input unit is taken at 60% on every port, because on the local and
-access-point ports ``cld_route`` reads the own table between the short link
-and the input register.
 
 Position straps (``node_id_i``, ``port_present_i``, ``port_region_i``,
 ``endpoint_i`` and the access-point mask of ``cld_node_status``) are tied at
@@ -165,42 +93,39 @@ likewise for the stream build.
 Layout
 ------
 
-``make pnr PNR_UNIT=name`` takes one unit from its own ``config.mk`` and
+``make pnr PNR_UNIT=name`` takes one block from its own ``config.mk`` and
 ``constraint.sdc`` in ``syn/pnr/name`` through the stock flow to detailed
-routing. The routed unit is then extracted with OpenRCX and timed at the
+routing. The routed block is then extracted with OpenRCX and timed at the
 slow (WC) and fast (BC) corners with the committed constraints, and
 ``syn/pnr/check_reports.py`` fails on a missing report or section, an
 unrouted net, a router DRC violation or negative setup or hold slack at
-either corner. A layout run is kept at or below about 40,000 cells, so the
-router is laid out unit by unit.
+either corner. A layout run is kept at or below about 40,000 cells.
+
+The router is laid out whole, so that stage 1 is timed from register to
+register with its wires, at a reduced size. ``cld_syn_router_reduced`` in
+``syn/cld_syn_wrappers.sv`` builds ``cld_router`` with every port, all six
+VCs, four-flit buffers, both allocators and the express levels, and shrinks
+only what stage 1 never reads: the payload to 10 bits (the destination
+endpoint and one data bit) and the routing tables to four entries
+(``TABLE_NODES``). The full 256-bit payload adds buffer entries and
+crossbar width, which stage 2 reads, and the full tables add the lookahead
+read of stage 2 and the own-table read before the input register. Its ports
+have the budgets of a full router (links at 15%, the local input at 30%).
+``make place SYNTH_DESIGN=cld_router`` places the full-size router for the
+wires of the full crossbar.
 
 .. list-table:: Layout set-ups
    :header-rows: 1
 
-   * - Unit
+   * - Block
      - Size
      - Cells after synthesis
    * - ``cld_cfg``
      - Full size, 64 nodes
      - 5,923
-   * - ``cld_input_unit``
-     - Full flit width
-     - 30,847
-   * - ``cld_vc_alloc``
-     - Five ports
-     - 4,252
-   * - ``cld_sw_alloc_xbar``
-     - Five ports, full flit width
-     - 19,172
-   * - ``cld_route``
-     - Full size (64-entry table and four neighbour copies)
-     - 52,615, over the limit of one run
-
-The ports between the units of one router are budgeted along the stage-1
-path (Clocks and port budgets). The 30 buffer fronts of
-``cld_sw_alloc_xbar`` bring 10,292 pins, which do not fit the perimeter of
-its die at the default spacing, so its pins are placed one track apart on
-M4 to M7.
+   * - ``cld_syn_router_reduced``
+     - 10-bit payload, four table entries, full control
+     - not yet synthesized
 
 Gate-level test
 ---------------
@@ -289,8 +214,11 @@ Results
      - +500 ps
      - ``make synth SYNTH_DESIGN=cld_region_wrap_stream``
 
-These runs used the budgets above on the current RTL. The worst router path
-runs from an input VC register through the buffer front select. The worst
+These runs used the budgets above. The router row is of the RTL before the
+stage-1 restructure (Router stage 1, below), where the worst router path ran
+from an input VC register through the buffer front select. The full-size
+router has not been synthesized since. The other rows are of the current
+RTL. The worst
 path of the center stream wrapper runs from an access point's transmit input
 to the fill pointer of its packet buffers.
 ``cld_syn_region_wrap_west`` and ``cld_syn_region_wrap_stream_west`` have
@@ -318,113 +246,52 @@ routing the second run had, with global-route parasitics:
      - +1,146 ps
      - +36 ps
 
-The router units were run one at a time on two cores.
+``cld_cfg`` was not run again after the two attempts above.
 
-.. list-table:: Routed router units
+Router stage 1
+~~~~~~~~~~~~~~
+
+Stage 1 of the router (Router, Pipeline) used to run from the input-unit
+registers through the buffer front multiplexer, output VC selection, VC
+allocation and switch allocation into the pop, which moved the read
+pointer, level and state of every input VC and the output VC credit
+counters. It was first laid out unit by unit, with the cycle divided among
+the units at fixed points. On that earlier RTL the switch allocator's
+request-to-pop path (input arbiter, output-port request and output arbiter
+in series, then the pop) took about 1,280 ps after global placement, 338 ps
+over its 45% share, and the input-unit fronts used their whole 15% before
+any wire. The routed ``cld_vc_alloc`` had +4.7 ps at the slow corner, its
+worst path running from a sent flit to a credit counter. Those unit set-ups
+were replaced by the reduced router.
+
+Stage 1 now works on the control registers of the first two buffer entries
+and ends in a few grant registers. The buffer read and the pop are in stage
+2, and the output VC credit counters are charged one cycle after the grant
+from a register.
+
+.. list-table:: Stage-1 path at the slow corner, before and after the restructure
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-     - Unrouted nets
+   * - RTL
+     - Build and step
+     - Worst setup slack
      - Measured by
-   * - ``cld_vc_alloc``
-     - 5,290
-     - 1,311
-     - +4.7 ps
-     - +28.5 ps
-     - +166 ps
-     - +34.5 ps
-     - 0
-     - 0
-     - ``make pnr PNR_UNIT=cld_vc_alloc``
-
-``cld_vc_alloc`` passes in 14 minutes and 3.4 GB. Its worst path at the slow
-corner runs from a sent flit to a credit counter, within the 15% after the
-pop point. Its request-to-grant path has +36 ps at the slow corner and
-+355 ps at the fast corner.
-
-``cld_sw_alloc_xbar`` did not finish. Its first run stopped at pin
-placement, because its 10,292 pins did not fit the die at the default
-spacing. The second run, with the pins spread as above, was stopped in
-placement, in the resizer step, after 25 minutes and 0.8 GB, because it
-could not have finished in the time left. It has no routed figures. Its stage-1 path fails
-the budget before routing, at the slow corner:
-
-.. list-table:: ``cld_sw_alloc_xbar`` at the slow corner before routing (``make pnr PNR_UNIT=cld_sw_alloc_xbar``, stopped in placement)
-   :header-rows: 1
-
-   * - Path
-     - Share of the cycle
-     - Slack before placement
-     - Slack after global placement
-   * - Switch request to pop and sent flit
-     - 45% (938 ps)
-     - -197 ps
+   * - Before
+     - ``cld_sw_alloc_xbar`` unit, request to pop against its 45% share,
+       after global placement
      - -338 ps
-   * - Switch request to input arbiter state
-     - 60% (1,250 ps)
-     - +36 ps
-     - -93 ps
-   * - VC grant to pop
-     - 20% (417 ps)
-     - +86 ps
-     - +5 ps
-   * - Switch request to input winner
-     - 40% (833 ps)
-     - +236 ps
-     - +135 ps
+     - ``make pnr PNR_UNIT=cld_sw_alloc_xbar`` (unit set-up of the earlier
+       RTL, stopped in placement)
+   * - Before
+     - ``cld_router`` full size, synthesized, no wires
+     - +361 ps
+     - ``make synth SYNTH_DESIGN=cld_router``
 
-The request-to-pop path runs through the input arbiter, the output-port
-request and the output arbiter in series and takes about 1,280 ps with
-placement wire estimates. Stage 1 of the router therefore fits the cycle
-only if the input unit fronts, the VC selection of ``cld_route`` and the
-router's gates before the switch requests take no more than about 24% of
-the cycle together, where the budget gives them 40%.
-
-``cld_input_unit`` did not finish either. Its run was started in the time
-left and stopped in placement, with no routed figures. After its floorplan,
-before any wire, its fronts already use their whole 15% at the slow corner:
-
-.. list-table:: ``cld_input_unit`` at the slow corner after floorplan (``make pnr PNR_UNIT=cld_input_unit``, stopped in placement)
-   :header-rows: 1
-
-   * - Path
-     - Share of the cycle
-     - Slack
-   * - Registers to front flit
-     - 15% (312 ps)
-     - -7 ps
-   * - Registers to front valid
-     - 15% (312 ps)
-     - -1 ps
-   * - Registers to idle
-     - 15% (312 ps)
-     - -5 ps
-   * - Registers to VC state and wait counts
-     - 15% (312 ps)
-     - +172 ps
-   * - Pop to registers
-     - 15% (312 ps)
-     - +73 ps
-   * - Flit to input registers
-     - 40% (833 ps)
-     - +627 ps
-
-The input unit fronts (about 15%), the switch request-to-pop path (about
-61%) and the pop into the input unit registers (about 12% with the setup
-time) leave about 12% of the cycle, 250 ps, for the VC selection of
-``cld_route`` and the router's gates, before the wires of a routed unit.
-Stage 1 is therefore a failing path of the RTL at 480 MHz and the slow
-corner, and the switch request-to-pop path (-338 ps after global placement)
-is its largest part. ``cld_cfg`` was not run again after the two attempts
-above. ``cld_route`` (52,615 cells) is over the limit of one
-run, so its share of stage 1 is not measured.
+The reduced router has not been synthesized or placed at its committed size,
+either on the earlier RTL or on the current one, and the full-size router
+has not been synthesized or placed on the current RTL. The change therefore
+has no measured stage-1 figure yet, and it has not been laid out to routing
+(``make pnr PNR_UNIT=cld_syn_router_reduced``).
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three

@@ -10,30 +10,6 @@ set short_link_fraction 0.30
 # A tile, region or host port passes through the other side's port logic after its register
 set interface_fraction 0.30
 
-# Stage 1 of the router runs through its units in one cycle, so a port between two units
-# laid out apart is given the point of the cycle by which its signal is valid. The driving
-# unit must be done by then and the receiving unit has the rest, so the two shares of one
-# port add up to one period. Where the router's own gates sit between two units, the
-# receiving side is given a later point than the driving side.
-set stage1_front 0.15
-set stage1_head 0.20
-set stage1_output_state 0.30
-set stage1_request 0.35
-set stage1_switch_request 0.40
-set stage1_vc_grant 0.65
-set stage1_wait 0.70
-set stage1_win 0.80
-set stage1_pop 0.85
-
-# The lookahead starts from the winner registers beside the switch input register and
-# reads the neighbour's table copy in the crossbar cycle
-set stage2_winner 0.10
-set stage2_lookahead 0.60
-
-# The local and access-point inputs read the own table between the pins and the input
-# register, after the short link
-set input_route 0.60
-
 # The earliest change is a fast-corner clock-to-output delay with no wire
 set earliest_input 40
 
@@ -74,15 +50,6 @@ proc cld_output_delays {clock period fraction ports} {
   set reference [cld_reference_args $clock]
   set_output_delay -max [expr {$period * $fraction}] -clock $clock {*}$reference $ports
   set_output_delay -min $::earliest_output -clock $clock {*}$reference $ports
-}
-
-# Time a port between two router units by the point of the cycle at which it is valid
-proc cld_unit_inputs {clock period arrival ports} {
-  cld_input_delays $clock $period $arrival $ports
-}
-
-proc cld_unit_outputs {clock period arrival ports} {
-  cld_output_delays $clock $period [expr {1.0 - $arrival}] $ports
 }
 
 # Time the crossings of two asynchronous clocks
