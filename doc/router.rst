@@ -51,6 +51,11 @@ Ports
    * - ``credit_t``
      - ``cld_credit_t``
      - Credit return (valid and VC)
+   * - ``TABLE_NODES``
+     - 64
+     - Entries of the own table and of each neighbour copy. Only the reduced
+       layout build uses fewer, and an entry past the table reads as zero
+       (invalid for both classes).
 
 .. list-table:: ``cld_router`` ports
    :header-rows: 1
