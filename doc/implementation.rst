@@ -125,7 +125,7 @@ wires of the full crossbar.
      - 5,923
    * - ``cld_syn_router_reduced``
      - 10-bit payload, four table entries, full control
-     - not yet synthesized
+     - 33,805 on the RTL before the restructure
 
 Gate-level test
 ---------------
@@ -286,12 +286,18 @@ from a register.
      - ``cld_router`` full size, synthesized, no wires
      - +361 ps
      - ``make synth SYNTH_DESIGN=cld_router``
+   * - Before
+     - ``cld_syn_router_reduced``, synthesized, no wires
+     - +427 ps
+     - ``make synth SYNTH_DESIGN=cld_syn_router_reduced``
 
-The reduced router has not been synthesized or placed at its committed size,
-either on the earlier RTL or on the current one, and the full-size router
-has not been synthesized or placed on the current RTL. The change therefore
-has no measured stage-1 figure yet, and it has not been laid out to routing
-(``make pnr PNR_UNIT=cld_syn_router_reduced``).
+The worst path of the reduced router before the restructure runs from a
+buffer front select of one input unit through allocation to the buffer
+level of another, which is the stage-1 path that ends in the pop. The
+reduced router has not been placed on the earlier RTL, and neither size has
+been synthesized, placed or laid out to routing on the current RTL
+(``make place`` and ``make pnr PNR_UNIT=cld_syn_router_reduced``), so the
+change has no measured stage-1 figure yet.
 
 The gate-level netlist has 481,729 cells (73,506 um2, four
 ``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
