@@ -289,7 +289,7 @@ from a register.
    * - Before
      - ``cld_syn_router_reduced``, synthesized, no wires
      - +427 ps
-     - ``make synth SYNTH_DESIGN=cld_syn_router_reduced``
+     - ``make synth-block SYNTH_DESIGN=cld_syn_router_reduced``
 
 The worst path of the reduced router before the restructure runs from a
 buffer front select of one input unit through allocation to the buffer
