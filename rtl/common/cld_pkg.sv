@@ -206,6 +206,13 @@ package cld_pkg;
     cld_vc_t vc;
   } cld_credit_t;
 
+  // Control of a buffered flit, all that router stage 1 reads
+  typedef struct packed {
+    logic head;
+    logic tail;
+    cld_route_t route;
+  } cld_front_t;
+
   // Routing table entry, also its register layout
   typedef struct packed {
     logic [NumDirs-1:0] adaptive;
