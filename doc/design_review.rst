@@ -387,7 +387,9 @@ RTL.
        arbiter, or, made a cycle ahead, loses the arbitration bound. The
        exception is stated (Router, Switch allocation) and listed as a
        known issue.
-     - ``router/express_two_class_ports`` (expected failure)
+     - ``router/express_two_class_ports`` builds this traffic and passes on
+       the shipped RTL, so its stimulus does not reach the losing cycle. No
+       test shows the case (:doc:`known_issues`).
    * - A2
      - Four inputs contend for one output with request-express packets
        only. Four credits in a five-cycle loop give the output at most four
