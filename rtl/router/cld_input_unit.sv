@@ -281,6 +281,12 @@ module cld_input_unit
           state_seen[v] = VcSink;
         end
       end
+    end
+  end
+
+  // Keep the grant out of the block above, because the grant depends on the state it shows
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
       state_d[v] = alloc_i[v] ? VcActive : state_seen[v];
     end
   end
