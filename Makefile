@@ -185,7 +185,7 @@ $(addprefix gate-,$(GATE_BUILDS)): gate-%: gate-synth-%
 
 # Prove the router properties with SymbiYosys and run the same harness in Verilator
 formal:
-	BUILD_ROOT=$(BUILD) JOBS=$(FORMAL_JOBS) dv/formal/run.sh
+	BUILD_ROOT=$(BUILD) FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh
 
 # Run the mutant table rows of the units enabled in CI
 mutants:

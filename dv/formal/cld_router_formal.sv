@@ -125,6 +125,7 @@ module cld_router_formal
   logic          [NumPorts-1:0][ NumVcs-1:0]                 view_out_ready;
   logic          [NumPorts-1:0][ NumVcs-1:0]                 view_vc_gnt;
   logic          [NumPorts-1:0][ NumVcs-1:0][CreditWidth-1:0] view_credit;
+  logic          [NumPorts-1:0][ NumVcs-1:0][CreditWidth-1:0] view_credit_reg;
   logic          [NumPorts-1:0][ NumVcs-1:0]                 view_allocated;
   logic          [NumPorts-1:0][ NumVcs-1:0]                 view_busy;
   logic          [  NumVcs-1:0][NumPorts-1:0][NumPorts-1:0]  view_sel_beats;
@@ -133,7 +134,8 @@ module cld_router_formal
   cld_vc_t       [NumPorts-1:0]                              view_out_vc_q;
   logic          [NumPorts-1:0]                              view_out_head;
   logic          [NumPorts-1:0]                              view_out_tail;
-  narrow_flit_t  [NumPorts-1:0]                              view_switch;
+  narrow_flit_t  [NumPorts-1:0]                              view_read_flit;
+  cld_vc_t       [NumPorts-1:0]                              view_switch_vc;
   logic          [NumPorts-1:0]                              view_in_valid;
   cld_vc_t       [NumPorts-1:0]                              view_in_vc;
   logic          [NumPorts-1:0]                              view_in_head;
@@ -144,7 +146,6 @@ module cld_router_formal
   logic          [NumPorts-1:0][ NumVcs-1:0][InputLevelWidth-1:0] view_level;
   logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_read_slot;
   logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_write_slot;
-  logic          [NumPorts-1:0][ NumVcs-1:0][      VcDepth:0] view_front_select;
   narrow_flit_t  [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_storage;
 
   assign table_view = u_router.u_route.table_q;
@@ -160,7 +161,8 @@ module cld_router_formal
   assign view_vc_req_vc = u_router.vc_req_vc;
   assign view_out_ready = u_router.out_ready;
   assign view_vc_gnt = u_router.vc_gnt;
-  assign view_credit = u_router.u_vc_alloc.credit_q;
+  assign view_credit = u_router.u_vc_alloc.credit_count;
+  assign view_credit_reg = u_router.u_vc_alloc.credit_q;
   assign view_allocated = u_router.u_vc_alloc.allocated;
   assign view_busy = u_router.u_vc_alloc.busy_q;
   assign view_sel_beats = u_router.u_route.sel_beats_q;
@@ -169,7 +171,8 @@ module cld_router_formal
   assign view_out_vc_q = u_router.u_switch.out_vc_q;
   assign view_out_head = u_router.u_switch.out_head_q;
   assign view_out_tail = u_router.u_switch.out_tail_q;
-  assign view_switch = u_router.u_switch.switch_q;
+  assign view_read_flit = u_router.read_flit;
+  assign view_switch_vc = u_router.u_switch.switch_vc_q;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_view
     assign view_in_valid[p] = u_router.gen_input[p].u_input.in_valid_q;
@@ -182,8 +185,22 @@ module cld_router_formal
     assign view_level[p] = u_router.gen_input[p].u_input.level_q;
     assign view_read_slot[p] = u_router.gen_input[p].u_input.read_slot_q;
     assign view_write_slot[p] = u_router.gen_input[p].u_input.write_slot_q;
-    assign view_front_select[p] = u_router.gen_input[p].u_input.front_select_q;
     assign view_storage[p] = u_router.gen_input[p].u_input.storage_q;
+  end
+
+  // Rebuild the flit of each switch input from the buffer read of stage 2
+  narrow_flit_t [NumPorts-1:0]             view_switch;
+  logic         [NumPorts-1:0][NumVcs-1:0] view_pending;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      view_switch[p]       = view_read_flit[p];
+      view_switch[p].valid = view_return[p].valid;
+      view_switch[p].vc    = view_switch_vc[p];
+      for (int v = 0; v < NumVcs; v++) begin
+        view_pending[p][v] = view_return[p].valid && view_return[p].vc == cld_vc_t'(v);
+      end
+    end
   end
 
   // Shape legal flits from the free choices
@@ -358,7 +375,7 @@ module cld_router_formal
 
         credit_spare[p][v] = in_credit[p].valid && in_credit[p].vc == cld_vc_t'(v) &&
             up_level[p][v] == '0 && !(in_flit[p].valid && in_flit[p].vc == cld_vc_t'(v));
-        credit_high[p][v] = view_credit[p][v] > FullCredit ||
+        credit_high[p][v] = view_credit[p][v] > FullCredit || view_credit_reg[p][v] > FullCredit ||
             down_level[p][v] > LevelWidth'(VcDepth);
         overflow[p][v] = arrive && down_level[p][v] >= LevelWidth'(VcDepth);
         interleave[p][v] = arrive && (out_flit[p].head == down_open[p][v]);
@@ -461,6 +478,7 @@ module cld_router_formal
            view_return[p].vc >= cld_vc_t'(NumVcs));
       for (int v = 0; v < NumVcs; v++) begin
         input_register_bad[p] |= view_state[p][v] == 2'd3;
+        input_register_bad[p] |= view_pending[p][v] && view_level[p][v] == '0;
         input_register_bad[p] |= view_active[p][v] &&
             (view_out_vc[p][v] >= cld_vc_t'(NumVcs) || view_out_port[p][v] >= cld_port_t'(NumPorts));
       end
@@ -469,19 +487,15 @@ module cld_router_formal
         logic [   VcDepth-1:0] read_slot;
         logic [   VcDepth-1:0] write_slot;
         logic [   VcDepth-1:0] expected_write;
-        logic [     VcDepth:0] front_select;
-        logic                  empty;
 
-        // Flits sent and not yet credited are in the router or owed by it
+        // Flits sent and not yet credited are buffered or in the input register
+        // The buffer level still counts a granted flit while its credit is registered.
         held = LevelWidth'(view_level[p][v]) +
-            LevelWidth'(view_in_valid[p] && view_in_vc[p] == cld_vc_t'(v)) +
-            LevelWidth'(view_return[p].valid && view_return[p].vc == cld_vc_t'(v));
+            LevelWidth'(view_in_valid[p] && view_in_vc[p] == cld_vc_t'(v));
         input_count_bad[p][v] = held != up_level[p][v] || up_level[p][v] > LevelWidth'(VcDepth);
 
         read_slot = view_read_slot[p][v];
         write_slot = view_write_slot[p][v];
-        front_select = view_front_select[p][v];
-        empty = view_level[p][v] == '0;
 
         // The write slot leads the read slot by the level
         expected_write = read_slot;
@@ -492,7 +506,7 @@ module cld_router_formal
         end
         slot_bad[p][v] = read_slot == '0 || (read_slot & (read_slot - 1'b1)) != '0 ||
             write_slot == '0 || (write_slot & (write_slot - 1'b1)) != '0 ||
-            front_select != {empty, read_slot & {VcDepth{!empty}}} || write_slot != expected_write;
+            write_slot != expected_write;
       end
     end
   end
@@ -608,21 +622,26 @@ module cld_router_formal
   endfunction
 
   // Line up the flits of every input VC, oldest first
+  // A pending flit sits at the read slot but has already left as far as stage 1 sees, so
+  // the line starts one slot later.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_stream
     always_comb begin
-      logic [1:0] read_index;
+      logic [           1:0] read_index;
+      logic [LevelWidth-1:0] queued;
       for (int v = 0; v < NumVcs; v++) begin
         read_index = '0;
         for (int slot = 0; slot < VcDepth; slot++) begin
           if (view_read_slot[p][v][slot]) read_index = 2'(slot);
         end
+        read_index += 2'(view_pending[p][v]);
+        queued = LevelWidth'(view_level[p][v]) - LevelWidth'(view_pending[p][v]);
         for (int k = 0; k < Entries; k++) begin
           narrow_flit_t flit;
           logic [1:0]   slot;
           slot = read_index + 2'(k);
           flit = view_storage[p][v][slot];
-          stream[p][v][k].valid = k < view_level[p][v];
-          if (k == view_level[p][v]) begin
+          stream[p][v][k].valid = k < queued;
+          if (k == queued) begin
             flit = view_in_data[p];
             flit.head = view_in_head[p];
             flit.tail = view_in_tail[p];
