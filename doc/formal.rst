@@ -82,7 +82,7 @@ fails, errors, times out (``TASK_TIMEOUT``, 1200 s by default) or ends
 undecided counts as failed, and so does a missing tool, an empty proof folder
 or a simulation without ``PASS`` at its end.
 
-.. list-table:: Times in one ``make formal`` on two cores (``taskset -c 0,1``)
+.. list-table:: Times of the formal jobs
    :header-rows: 1
 
    * - Task or simulation
@@ -93,18 +93,18 @@ or a simulation without ``PASS`` at its end.
    * - ``formal/cld_router/credit``
      - ``smtbmc yices``, k-induction
      - full proof
-     - 68 s
-     - 137 s
+     - 83 s
+     - 81 s
    * - ``formal/cld_router/packet``
      - ``abc bmc3``, depth 6
      - bounded proof
-     - 300 s
-     - 650 s
+     - 339 s
+     - 383 s
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
      - bounded proof
-     - 470 s
-     - 799 s
+     - 539 s
+     - 472 s
    * - ``formal_iface/cld_rob/order``
      - ``abc bmc3``, depth 9
      - bounded proof
@@ -124,7 +124,7 @@ or a simulation without ``PASS`` at its end.
      - Verilator
      - pass
      -
-     - 198 s
+     - 125 s
    * - ``cld_rob_formal_tb``
      - Verilator
      - pass
@@ -141,10 +141,15 @@ or a simulation without ``PASS`` at its end.
      -
      - 1,187 s
 
-The whole of ``make formal BUILD=build FORMAL_JOBS=2`` took 2,207 s in that
-run. The machine carried a load of about 26 on its 8 cores at the time, so
-the two cores were shared and every wall time above is two to four times
-what the same job takes on idle cores. The solver time is the processor
+The rows of the two router tasks, the router harness simulation and the
+mesh proof come from a run after the stage-1 rework of the router. Those
+jobs were started by hand with the commands of ``dv/formal/run.sh``, at most
+three at a time and without ``taskset``, on 8 cores that carried a load of
+7 to 14 from other work. The other rows come from one earlier
+``make formal BUILD=build FORMAL_JOBS=2`` on two cores (``taskset -c 0,1``),
+which took 2,207 s as a whole. The machine carried a load of about 26 on its
+8 cores at that time, so the two cores were shared and each of those wall
+times is two to four times what the same job takes on idle cores. The solver time is the processor
 time that SymbiYosys reports. In an earlier ``.ci/run`` on two cores, with
 the simulations run one after another behind the proofs and before the
 stream receiver proof existed, the formal stage took 641 s, of which the
@@ -295,27 +300,27 @@ Proof tasks
      - ``bmc``, depth 6
      - Bounded proof, six steps from reset
 
-Their times in ``make formal`` are in the table at the top of this
-document. That run was made before the checks moved into the shared
-package and modules described below. Both tasks were then run again with
-``sby`` on their own, on the same loaded machine, and passed, ``credit`` in
-69 s of solver time (119 s of wall time) and ``packet`` in 330 s (580 s).
-The harness simulation was built and run again after the change, and
-passed.
+Both tasks and the harness simulation passed on the router with the
+stage-1 rework, and their times are in the table at the top of this
+document.
 
 The credit proof is inductive with these invariants. Both tasks assert them
 beside the properties, so the bounded task also checks them from reset:
 
 - The flits sent on an input VC and not yet credited, at most four, equal
-  the flits in its input register and buffer plus a credit in its return
-  register.
-- The credit count of an output VC, the flits for it in the switch and output
-  registers, and the downstream level add up to four.
-- The buffer slots of every VC are one-hot, the write slot leads the read
-  slot by the level, and the front select agrees with the level.
+  the flits in its input register and buffer. The buffer level still counts
+  a flit whose credit is in the return register, because that flit is read
+  only in stage 2, and no credit is pending for an empty VC.
+- The credit count that VC allocation sees for an output VC (the counter
+  less a charge still pending from the previous cycle), the flits for it
+  that are selected to the crossbar or held in the output register, and the
+  downstream level add up to four. Neither the counter nor that count passes
+  four.
+- The buffer slots of every VC are one-hot, and the write slot leads the
+  read slot by the level.
 - Every VC state is a defined one, registered VC and port numbers name VCs
-  and ports that exist, and each crossbar select is one-hot and points at a
-  valid switch register.
+  and ports that exist, and each crossbar select is one-hot and points at an
+  input with a flit pending.
 - The registered credit ranking of port selection is a strict order, except
   in the first cycle after reset, when every input VC is still empty.
 
@@ -336,7 +341,7 @@ head carries the route its entry gives, every active input VC holds a busy
 output VC of a kind it may take (a permitted one while its head is unsent),
 each busy output VC has exactly one holder, the head and tail marks of the
 flits in flight agree with the downstream packet state, and a head in a
-switch register has a permitted output and the next router's route. With
+crossbar input has a permitted output and the next router's route. With
 these, k-induction at k = 1 with bitwuzla and at k = 2 with yices ran for
 more than ten minutes without an answer and was stopped, so no such task is
 part of ``make formal``. The invariants stay in the harness and are checked by
@@ -399,7 +404,7 @@ induction with a counterexample to the induction step.
    * - ``credit_not_decremented``
      - Same fault
      - ``packet``
-     - Counterexample at step 3, output credit invariant
+     - Counterexample at step 4, output credit invariant
    * - ``wrong_escape_port``
      - ``cld_route`` gives a head from the tile or the region the escape port
        of the other class.
@@ -432,6 +437,11 @@ busy flags, buffers and pipeline registers), which ``read_slang`` and
 Verilator both accept. Every such reference is made in one block near the
 top of ``cld_router_formal``, which copies each signal into a ``view_``
 signal of the harness, so a renamed or moved signal is changed there only.
+The flit at each crossbar input is rebuilt from the stage 2 buffer read
+(``read_flit``) and the registered output VC, and is valid while the input
+unit has a flit pending. Stage 1 sees the VC state after the pending flit
+has left, so the line of flits that the packet invariants check starts one
+buffer slot past the read slot of a VC with a flit pending.
 A renamed internal signal stops the proof with an elaboration error rather
 than weakening it.
 
