@@ -93,8 +93,8 @@ or a simulation without ``PASS`` at its end.
    * - ``formal/cld_router/credit``
      - ``smtbmc yices``, k-induction
      - full proof
-     - 83 s
-     - 81 s
+     - 231 s
+     - 276 s
    * - ``formal/cld_router/packet``
      - ``abc bmc3``, depth 6
      - bounded proof
@@ -124,7 +124,7 @@ or a simulation without ``PASS`` at its end.
      - Verilator
      - pass
      -
-     - 125 s
+     - 128 s
    * - ``cld_rob_formal_tb``
      - Verilator
      - pass
@@ -139,10 +139,11 @@ or a simulation without ``PASS`` at its end.
      - Verilator
      - pass
      -
-     - 1,187 s
+     - 990 s
 
-The rows of the two router tasks, the router harness simulation and the
-mesh proof come from a run after the stage-1 rework of the router. Those
+The rows of the two router tasks, the router harness simulation, the mesh
+proof and the mesh simulation come from a run after the stage-1 rework of
+the router. Those
 jobs were started by hand with the commands of ``dv/formal/run.sh``, at most
 three at a time and without ``taskset``, on 8 cores that carried a load of
 7 to 14 from other work. The other rows come from one earlier
@@ -317,7 +318,9 @@ beside the properties, so the bounded task also checks them from reset:
   downstream level add up to four. Neither the counter nor that count passes
   four.
 - The buffer slots of every VC are one-hot, and the write slot leads the
-  read slot by the level.
+  read slot by the level. The two front control registers of stage 1 hold
+  the head, tail and route of buffer entries 0 and 1 whenever the level
+  reaches those entries.
 - Every VC state is a defined one, registered VC and port numbers name VCs
   and ports that exist, and each crossbar select is one-hot and points at an
   input with a flit pending.
@@ -418,14 +421,12 @@ induction with a counterexample to the induction step.
        flit of its packet reaches the output, which takes more than six steps.
 
 The missed ``lost_flit`` fault shows the limit of the bounded task, and it is
-listed as a known issue. The ``lost_flit`` and ``wrong_escape_port`` runs
-were made before the credit invariants were added to the ``packet`` task,
-and the ``credit_not_decremented`` run against ``packet`` after.
-After the checks moved into the shared package and modules,
-``credit_not_decremented`` was run again against ``credit`` and
-``wrong_escape_port`` against ``packet``. Both were caught as before, the
-first by the output credit invariant in the induction step and the second
-at step 4.
+listed as a known issue. The results above are from runs after the stage-1
+rework. ``credit_not_decremented`` now re-points to the delayed credit
+charge of ``cld_vc_alloc``, so its counterexample in ``packet`` comes one
+step later than before. ``dv/formal/faults/run.sh`` runs only the
+``credit_not_decremented`` row against ``packet``, and the other rows were
+run by hand with the same commands.
 
 Reading the design
 ~~~~~~~~~~~~~~~~~~

@@ -147,6 +147,8 @@ module cld_router_formal
   logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_read_slot;
   logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_write_slot;
   narrow_flit_t  [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_storage;
+  cld_front_t    [NumPorts-1:0][ NumVcs-1:0]                 view_first;
+  cld_front_t    [NumPorts-1:0][ NumVcs-1:0]                 view_second;
 
   assign table_view = u_router.u_route.table_q;
   assign copy_view = u_router.u_route.copy_q;
@@ -186,6 +188,8 @@ module cld_router_formal
     assign view_read_slot[p] = u_router.gen_input[p].u_input.read_slot_q;
     assign view_write_slot[p] = u_router.gen_input[p].u_input.write_slot_q;
     assign view_storage[p] = u_router.gen_input[p].u_input.storage_q;
+    assign view_first[p] = u_router.gen_input[p].u_input.first_q;
+    assign view_second[p] = u_router.gen_input[p].u_input.second_q;
   end
 
   // Rebuild the flit of each switch input from the buffer read of stage 2
@@ -487,6 +491,8 @@ module cld_router_formal
         logic [   VcDepth-1:0] read_slot;
         logic [   VcDepth-1:0] write_slot;
         logic [   VcDepth-1:0] expected_write;
+        logic [   VcDepth-1:0] next_slot;
+        logic                  front_bad;
 
         // Flits sent and not yet credited are buffered or in the input register
         // The buffer level still counts a granted flit while its credit is registered.
@@ -504,9 +510,25 @@ module cld_router_formal
             expected_write = {expected_write[VcDepth-2:0], expected_write[VcDepth-1]};
           end
         end
+
+        // The front control registers hold buffer entries 0 and 1
+        next_slot = {read_slot[VcDepth-2:0], read_slot[VcDepth-1]};
+        front_bad = 1'b0;
+        for (int slot = 0; slot < VcDepth; slot++) begin
+          if (read_slot[slot] && view_level[p][v] >= 1) begin
+            front_bad |= view_first[p][v] != cld_front_t'({view_storage[p][v][slot].head,
+                                                           view_storage[p][v][slot].tail,
+                                                           view_storage[p][v][slot].route});
+          end
+          if (next_slot[slot] && view_level[p][v] >= 2) begin
+            front_bad |= view_second[p][v] != cld_front_t'({view_storage[p][v][slot].head,
+                                                            view_storage[p][v][slot].tail,
+                                                            view_storage[p][v][slot].route});
+          end
+        end
         slot_bad[p][v] = read_slot == '0 || (read_slot & (read_slot - 1'b1)) != '0 ||
             write_slot == '0 || (write_slot & (write_slot - 1'b1)) != '0 ||
-            write_slot != expected_write;
+            write_slot != expected_write || front_bad;
       end
     end
   end
