@@ -98,8 +98,8 @@ or a simulation without ``PASS`` at its end.
    * - ``formal/cld_router/packet``
      - ``abc bmc3``, depth 6
      - bounded proof
-     - 339 s
-     - 383 s
+     - 461 s
+     - 483 s
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
      - bounded proof
