@@ -143,15 +143,17 @@ or a simulation without ``PASS`` at its end.
 
 The rows of the two router tasks, the router harness simulation, the mesh
 proof and the mesh simulation come from a run after the stage-1 rework of
-the router. Those
-jobs were started by hand with the commands of ``dv/formal/run.sh``, at most
-three at a time and without ``taskset``, on 8 cores that carried a load of
-7 to 14 from other work. The other rows come from one earlier
+the router. Those jobs were started by hand with the commands of
+``dv/formal/run.sh``, at most three at a time and without ``taskset``, on 8
+cores that carried a load of 7 to 14 from other work. The ``credit`` task
+took 83 s of solver time in that run before the front control invariant
+(below) was added, and 231 s with it. The other rows come from one earlier
 ``make formal BUILD=build FORMAL_JOBS=2`` on two cores (``taskset -c 0,1``),
-which took 2,207 s as a whole. The machine carried a load of about 26 on its
-8 cores at that time, so the two cores were shared and each of those wall
-times is two to four times what the same job takes on idle cores. The solver time is the processor
-time that SymbiYosys reports. In an earlier ``.ci/run`` on two cores, with
+which took 2,207 s as a whole. The machine carried a load of about 26 on
+its 8 cores at that time, so the two cores were shared and each of those
+wall times is two to four times what the same job takes on idle cores. A
+whole ``make formal`` has not been run since the rework. The solver time is
+the processor time that SymbiYosys reports. In an earlier ``.ci/run`` on two cores, with
 the simulations run one after another behind the proofs and before the
 stream receiver proof existed, the formal stage took 641 s, of which the
 router ``credit`` task took 51 s, ``packet`` 199 s, the mesh proof 266 s, the
