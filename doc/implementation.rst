@@ -468,17 +468,31 @@ from a register.
      - +361 ps
      - ``make synth SYNTH_DESIGN=cld_router``
    * - Before
-     - ``cld_syn_router_reduced``, synthesized, no wires
+     - ``cld_syn_router_reduced``, synthesized, no wires (33,805 cells)
      - +427 ps
+     - ``make synth-block SYNTH_DESIGN=cld_syn_router_reduced``
+   * - After
+     - ``cld_syn_router_reduced``, synthesized, no wires (38,816 cells,
+       5,385 um2)
+     - +372 ps
      - ``make synth-block SYNTH_DESIGN=cld_syn_router_reduced``
 
 The worst path of the reduced router before the restructure runs from a
 buffer front select of one input unit through allocation to the buffer
-level of another, which is the stage-1 path that ends in the pop. The
-reduced router has not been placed on the earlier RTL, and neither size has
-been synthesized, placed or laid out to routing on the current RTL
-(``make place`` and ``make pnr PNR_UNIT=cld_syn_router_reduced``), so the
-change has no measured stage-1 figure yet.
+level of another, which is the stage-1 path that ends in the pop. After the
+restructure the worst path runs from the credit register of one input unit,
+which marks the pending flit and so picks the front that allocation sees,
+through VC and switch allocation to the age state of an input arbiter. The
+netlist slack is 55 ps lower than before, because the front select by the
+pending flit and the AND of the VC grant into the express requests add to
+the chain, while the pop and the payload front multiplexer that left it lay
+partly in parallel with the arbiters. What the change gains is expected from
+the wires, because the path no longer fans out into every buffer level and
+read pointer of the router, but that is not measured: the reduced router has
+not been placed on either RTL, the full-size router has not been
+synthesized or placed on the current RTL, and the layout run of the reduced
+router (``make pnr PNR_UNIT=cld_syn_router_reduced``) had not finished when
+these figures were taken.
 
 The interface units were run one at a time per lock on three cores, while
 the machine carried about three times as many jobs as it has cores.
