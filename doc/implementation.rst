@@ -425,9 +425,39 @@ routing the second run had, with global-route parasitics:
      - +1,146 ps
      - +36 ps
 
-``cld_cfg`` was not run again after the two attempts above. ``cld_cfg``
-with the configuration tree and ``cld_cfg_stage`` have layout set-ups in
-``syn/pnr`` but have not been laid out.
+``cld_cfg`` was not run again after the two attempts above. With the
+configuration tree, ``cld_cfg`` takes one request bus out and one combined
+status bus in, and both it and ``cld_cfg_stage`` pass a layout run at both
+corners with every net routed and no DRC violation. The power grid reaches
+every cell.
+
+.. list-table:: Configuration tree layouts (``make pnr PNR_UNIT=cld_cfg`` and ``PNR_UNIT=cld_cfg_stage``)
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+     - DRC
+   * - ``cld_cfg``, tree depth 5
+     - 1,236
+     - 313
+     - +847.9 ps
+     - +29.1 ps
+     - +1,187.2 ps
+     - +26.8 ps
+     - 0
+   * - ``cld_cfg_stage``
+     - 1,330
+     - 665
+     - +1,045.1 ps
+     - +23.4 ps
+     - +1,385.8 ps
+     - +30.5 ps
+     - 0
 
 Router stage 1
 ~~~~~~~~~~~~~~

@@ -779,8 +779,13 @@ of 0. ``around_west_region``, ``corner_fallback`` (probe delivered in 16
 cycles), ``adaptive_ring``, ``app_r2_single_flow``, ``app_hotspot``,
 ``random_adaptive`` and ``random_escape`` were run again and pass, and
 ``express_short`` passes with a worst margin of 3 over 70,973 express
-packets. The four 200,000-cycle express measurements and the backlogged
-saturation tests were measured before that change and were not run again.
+packets. The four 200,000-cycle express measurements were run again on the
+shipped router, with the restructured stage 1, the balanced masks and the
+pseudo-random tie rule. Seeds 9, 10, 11 and 12 (``express_bound`` and
+``express_bound_seed2`` to ``seed4``) kept every packet within 3h+16, with
+worst margins of 4, 3, 2 and 3 cycles over 710,821, 710,823, 710,820 and
+710,824 express packets. The backlogged saturation tests were measured before
+that change and were not run again.
 
 ``express_bound_seed2`` met the bound with a worst margin of 0 over 710,827
 express packets. ``express_short`` met it with a margin of 2, and
@@ -1264,14 +1269,20 @@ other traffic than the same load in a full sweep.
      - 0.18 flit/node/cycle (``saturation_openloop_adaptive``)
      - 0.150 (``saturation_adaptive``)
    * - Escape-only
-     - 0.15 flit/node/cycle (``saturation_openloop_escape``, reported)
+     - 0.15 flit/node/cycle on seeds 1 and 2 (``saturation_openloop_escape``,
+       reported)
      - 0.118 (``saturation_escape``)
 
 The escape-only sweep (seed 1) was run again with the shipped model, on the
 router before its tie rule changed, and gave the same figures at every load.
 The escape routes of the default tables did not change, and a head with an
-empty mask never meets a tie, so the tie rule cannot change this figure. It
-was not run on the shipped router. The backlogged-source measurements were not run again. With
+empty mask never meets a tie, so the tie rule cannot change this figure. On
+the shipped router the escape-only loads around the knee were run with
+``+seed=2 +loads=0.14,0.15,0.16,0.17``. The loads 0.14 and 0.15 are stable
+(mean latency 42.0 and 48.6 cycles), the backlog grows at 0.16 (from 400 to
+886 flits, 99th percentile 1,836 cycles), and 0.17 is saturated, so the
+escape-only figure is 0.15 on seed 2 as well. The backlogged-source
+measurements were not run again. With
 shortest-path masks and the lowest port on a tie, the sweeps with
 ``+seed=2`` gave 0.18 with adaptive tables and 0.16 with escape-only tables.
 The escape-only load of 0.16 passes there only by the margin, with a backlog
