@@ -97,8 +97,9 @@ covergroup, so the report prints ``0/0`` for them.
 Results
 -------
 
-The figures below come from one run of ``.ci/run`` on two cores on the
-current design, in which all twelve covered testbenches passed.
+The figures below come from the test stage of one run of ``.ci/run`` on two
+cores on the current design, in which all twelve covered testbenches passed,
+merged and reported by ``make coverage`` with the exclusion list as it stands.
 
 .. list-table:: Coverage after exclusions
    :header-rows: 1
@@ -107,30 +108,39 @@ current design, in which all twelve covered testbenches passed.
      - Lines
      - Branches
    * - ``rtl/cfg``
-     - 160/160 (100.0%)
-     - 807/812 (99.4%)
+     - 109/109 (100.0%)
+     - 551/552 (99.8%)
    * - ``rtl/common``
-     - 256/275 (93.1%)
-     - 2,738/2,854 (95.9%)
+     - 295/295 (100.0%)
+     - 2,725/2,876 (94.7%)
    * - ``rtl/ni``
-     - 1,922/1,922 (100.0%)
-     - 5,213/5,272 (98.9%)
+     - 1,856/1,888 (98.3%)
+     - 5,041/5,174 (97.4%)
    * - ``rtl/router``
-     - 578/578 (100.0%)
-     - 3,460/3,462 (99.9%)
+     - 615/616 (99.8%)
+     - 3,669/3,698 (99.2%)
    * - ``rtl/top``
-     - 20/20 (100.0%)
-     - 48/54 (88.9%)
+     - 49/49 (100.0%)
+     - 174/183 (95.1%)
    * - Total
-     - 2,936/2,955 (99.4%), target 90% met
-     - 12,266/12,454 (98.5%), target 90% met
+     - 2,924/2,957 (98.9%), target 90% met
+     - 12,160/12,483 (97.4%), target 90% met
 
-The exclusions remove 39 lines and 44 branches. A line point is hit as soon
-as its block runs, so the branch figure is the one that shows untested
-logic. The files with the lowest branch figures are ``cld_pkg``, whose
-run-time functions are called with few argument values, ``cld_ni_net_decode``
-and ``cld_ni_net_regs``, whose table-building functions do not take every
-arm for every configuration, and ``cld_fifo``, whose tied-off flush and
-single-entry pointer arms count as missed. All 33 cover points of the three
-test plans had a passing test in that run. The 19 missed lines are in
-``cld_pkg``, whose functions that only elaboration calls show no hits.
+The exclusions remove 83 lines and 182 branches, most of them in the
+functions that number the stages of the configuration tree. A line point is
+hit as soon as its block runs, so the branch figure is the one that shows
+untested logic. The files with the lowest branch figures are
+``cld_ni_net_regs`` (66.3%) and ``cld_ni_net_decode`` (77.8%), whose
+table-building functions do not take every arm for every configuration,
+``cld_pkg`` (82.3%), whose run-time functions are called with few argument
+values, and ``cld_fifo`` (90.1%), whose tied-off flush and single-entry
+pointer arms count as missed. All 40 cover points of the three test plans
+had a passing test in that run.
+
+Earlier figures were higher because the top-level and mesh testbenches wrote
+their coverage data after the final blocks of their library wrappers had
+deleted the library models, so the library counters were read from freed
+memory and most of them counted as hit. Each passing test of those
+testbenches now writes its data just before ``$finish``
+(``dv/common/cld_coverage.cpp``), and the instrumented and uninstrumented
+builds of ``top_small`` then give the same count at every RTL point.
