@@ -506,6 +506,12 @@ from a register.
        5,385 um2)
      - +372 ps
      - ``make synth-block SYNTH_DESIGN=cld_syn_router_reduced``
+   * - After
+     - ``cld_syn_router_reduced``, after global routing with global-route
+       parasitics, slow corner (5,619 um2 placed, 47% utilization)
+     - +1.5 ps
+     - ``make pnr PNR_UNIT=cld_syn_router_reduced`` (detailed routing not
+       finished)
 
 The worst path of the reduced router before the restructure runs from a
 buffer front select of one input unit through allocation to the buffer
@@ -516,13 +522,18 @@ through VC and switch allocation to the age state of an input arbiter. The
 netlist slack is 55 ps lower than before, because the front select by the
 pending flit and the AND of the VC grant into the express requests add to
 the chain, while the pop and the payload front multiplexer that left it lay
-partly in parallel with the arbiters. What the change gains is expected from
-the wires, because the path no longer fans out into every buffer level and
-read pointer of the router, but that is not measured: the reduced router has
-not been placed on either RTL, the full-size router has not been
-synthesized or placed on the current RTL, and the layout run of the reduced
-router (``make pnr PNR_UNIT=cld_syn_router_reduced``) had not finished when
-these figures were taken.
+partly in parallel with the arbiters. The path no longer fans out into
+every buffer level and read pointer of the router, so the change was meant
+to gain in the wires, but no placed figure of the whole router on the earlier RTL exists to
+compare with, and the full-size router has not been synthesized or placed
+on the current RTL. The layout run of the reduced router reached detailed
+routing. After global routing, and after the
+resizer's repair, stage 1 met the clock at the slow corner by +1.5 ps
+(minimum period 2,081.5 ps), on a path from the credit register of the
+local input unit to the age state of an input arbiter, and the worst hold
+slack at that corner was +41.2 ps. The fast corner, the routed parasitics
+and the DRC count were not reached, so the router has no sign-off figure,
+and its margin for routed wires is about zero.
 
 The interface units were run one at a time per lock on three cores, while
 the machine carried about three times as many jobs as it has cores.

@@ -14,53 +14,83 @@ None at present.
 Missed targets
 --------------
 
-- Saturation on the default configuration is 0.18 flit per node per cycle
-  with adaptive tables and 0.15 with escape-only tables by the open-loop
-  method (``make measure``, ``mesh_default/saturation_openloop_adaptive``,
-  which is marked ``xfail``, and ``saturation_openloop_escape``), and 0.150
-  and 0.118 with backlogged sources (``saturation_adaptive``,
-  ``saturation_escape``), against the target of 0.28. Two redesigns of the
-  router were measured and neither ships: adaptive port choice by free
-  downstream slots (0.149) and fall-back at once only when every adaptive VC
-  is held (0.151 at patience 4, 0.160 at patience 16). The constraint that
-  binds is the single escape VC per class. Near the knee more than half of
-  the adaptive packets end on it, it is held from head to tail while its
-  packet waits downstream, and the links around the center region saturate
-  first. The experiments on modified copies are listed in
-  :doc:`verification_mesh`.
-- ``.ci/run`` takes 37 minutes on two cores (``taskset -c 0,1``), against
-  the 30 minutes aimed at, measured while other builds used the remaining
-  cores. The test stage takes 17 minutes of it, mostly compiling the
-  testbenches, the Verilator lint of the two 8x8 builds 6, the proofs and
-  their harness simulations 11, and the mutants 4. The 3x3 mesh harness alone
-  takes about 4.5 minutes to prove and 4.5 to build and run in Verilator.
+- Saturation on the default configuration is 0.19 flit per node per cycle
+  on seed 1 and 0.20 on seed 2 with adaptive tables, and 0.15 with
+  escape-only tables, by the open-loop method (``make measure``,
+  ``mesh_default/saturation_openloop_adaptive``, which is marked ``xfail``,
+  and ``saturation_openloop_escape``), against the target of 0.28. The
+  backlogged figures (``saturation_adaptive``, ``saturation_escape``, 0.150
+  and 0.118) were measured before the adaptive masks were balanced and have
+  not been run since. Balancing the adaptive masks on the traffic (predicted
+  even-split bound from 0.229 to 0.331) and a pseudo-random tie rule raised
+  the open-loop figure from 0.18 and cut the mean latency at 0.18 from 54.7
+  to 38.0 cycles. The single escape VC per class still binds. Near the knee
+  55% of adaptive packets fall back, because an adaptive VC on a router link
+  is grantable only with its downstream buffer empty. On the ring around the
+  center region the escape VCs then carry more than half of the flits and are
+  held about three cycles per flit. The escape routes are bounded at 0.266.
+  Two earlier router redesigns (port choice by free downstream slots, 0.149,
+  and fall-back only when every adaptive VC is held, 0.151 to 0.160) were
+  measured on copies and dropped. The analysis and the experiments are in
+  :doc:`verification_mesh` (Saturation analysis).
+- ``.ci/run`` takes 65 minutes on two cores (``taskset -c 0,1``), against the
+  30 minutes aimed at, measured while a layout run and 8x8 measurements used
+  the other cores. The test stage takes 36 minutes of it, the proofs and
+  their harness simulations 18 (the 3x3 mesh harness alone takes about 8
+  minutes to prove and 16 to build and run in Verilator), the Verilator lint
+  of the two 8x8 builds 6, and the mutants 5. The run before the
+  configuration tree, the router stage-1 restructure and the new top-level,
+  router and proof tests took 37 minutes. Lint without the data-flow
+  optimizer and the shared pool of build and test slots were added to cut
+  the time, but the test stage is bound by processor time on two cores:
+  testbench builds take more than half of it, and every top-level test now
+  loads its tables through a configuration tree that makes each APB
+  transfer take 13 cycles.
 
 Targets not yet measured
 ------------------------
 
-- Only ``cld_vc_alloc`` passes a layout run (``make pnr
-  PNR_UNIT=cld_vc_alloc``: setup +4.7 ps and +166 ps, hold +28.5 ps and
-  +34.5 ps at the slow and fast corners, no DRC violation, every net routed).
-  ``cld_cfg`` missed after two attempts: the first stopped in clock-tree
-  synthesis at the buffer limit with 2,715 hold buffers on its inputs, and
-  the second ran out of memory in detailed routing with 1,304 violations
-  open. Its best figures, after global routing, are setup +839 ps and hold
-  +47 ps at the slow corner and +1,146 ps and +36 ps at the fast corner
-  (``make pnr PNR_UNIT=cld_cfg``). ``cld_sw_alloc_xbar`` and
-  ``cld_input_unit`` were stopped in placement without a routed result,
-  ``cld_route`` (52,615 cells) is too large for one run and is not split, and
-  the region wrappers and interfaces were not laid out.
-- Stage 1 of the router may not fit 480 MHz after placement at full width.
-  With the cycle divided among the router units as :doc:`implementation`
-  states, the switch allocator's request-to-pop path misses its share by
-  338 ps after global placement at the slow corner (it takes about
-  1,280 ps), and the input-unit fronts use their whole share before any
-  wire. The whole router's netlist meets the clock by +361 ps without wires,
-  and a 64-bit router of earlier RTL met it by +6 ps after placement, so
-  the margin left for wires is small and unmeasured at full width.
-- The west-region wrappers (``cld_syn_region_wrap_west`` and
-  ``cld_syn_region_wrap_stream_west``) have never been synthesized.
-  ``make synth`` over every block takes more than two hours.
+- Only ``cld_cfg`` and ``cld_cfg_stage`` pass a layout run on the current
+  RTL (``make pnr PNR_UNIT=cld_cfg``, ``PNR_UNIT=cld_cfg_stage``). The
+  router set-up (``make pnr PNR_UNIT=cld_syn_router_reduced``) had not
+  finished when these figures were taken. Of the interface units, ``cld_ni_init_tile`` did not finish detailed
+  routing (after global routing setup +177.8 ps at the slow corner and hold
+  +31.3 ps at the fast corner, ``make pnr PNR_UNIT=cld_ni_init_tile``), and
+  ``cld_syn_ni_init_cross`` was stopped in global routing (after clock tree
+  synthesis setup +50.8 ps and hold +23.5 ps,
+  ``PNR_UNIT=cld_syn_ni_init_cross``). ``cld_ni_rob_read`` with its RAM
+  macros, ``cld_axi_mux``, ``cld_targ_inject`` and ``cld_ni_stream_tile``
+  have set-ups that were not run, and the initiator network side, the rest
+  of the reorder buffer, the target request side and the stream network side
+  have none. No RAM macro has been placed and routed, so the halo and
+  power-grid checks of the report checker have only been tried on unrouted
+  databases. The points of the cycle between interface units are estimates
+  that the block netlists have not been checked against.
+- Stage 1 of the router was restructured so that allocation works on
+  control registers and the buffer read and credit charge move to stage 2,
+  but the new RTL has only been synthesized at reduced size, where it meets
+  the clock by +372 ps without wires against +427 ps before the change
+  (``make synth-block SYNTH_DESIGN=cld_syn_router_reduced``). Its layout run
+  (``make pnr PNR_UNIT=cld_syn_router_reduced``) met the clock by only
+  +1.5 ps at the slow corner after global routing and the resizer's repair,
+  on a path from the credit register that marks the pending flit to the age
+  state of an input arbiter, and it had not finished detailed routing, so
+  the fast corner, the routed parasitics and the DRC count are not known. Before the change the full router met the clock by +361 ps without
+  wires (``make synth SYNTH_DESIGN=cld_router``), and the switch allocator's
+  request-to-pop path missed its share of the cycle by 338 ps after global
+  placement. The AND of the VC grant into the
+  express output requests sits in the new stage-1 path, and stage 2 now
+  starts the lookahead table read after the buffer read. The full-size router
+  has not been placed (``make place SYNTH_DESIGN=cld_router``).
+- The west stream wrapper (``cld_syn_region_wrap_stream_west``) has not been
+  synthesized. ``make synth`` over every block takes more than two hours, and
+  the rows of the router and the interfaces in the README were synthesized
+  on RTL before the configuration tree, the router stage-1 restructure and
+  the shared one-hot index function.
+- ``make gate`` was last run on RTL before the configuration tree and the
+  router stage-1 restructure. The memory build's gate-level test has not
+  been run since ``make gate`` was split into ``gate-mem`` and
+  ``gate-stream``.
 - The express bound was measured on four testbench seeds and the open-loop
   sweeps on two. Every other 8x8 mesh measurement in ``make measure`` was run
   once, on seed 1 of the simulator, and no spread over seeds has been
@@ -82,10 +112,16 @@ Features not yet built
   one ID that answer in reverse order reach R only after that depth.
   Registers without a reset start at zero in both interface and mesh
   proofs, so a read of data before it was written is not caught there.
-- The stream receiver has no ordering proof, because its eight flows and 64
-  slots are fixed in ``cld_pkg``. ``cld_ni_axi_init`` is not in the mesh
-  harness for the same depth reasons.
-- The stream build has no gate-level test.
+- The reorder buffer case of two chunks of one ID answering in reverse order
+  needs depth 12, and neither that depth nor abc pdr finished in three to
+  four minutes.
+- The stream receiver proof runs at two flows and four slots and is bounded
+  at depth 12. A packet placed outside its window (deliberate test bug
+  ``window_ignored``) is not caught within that depth, there is no bounded
+  delivery check, and the proof holds the endpoint-side reset and the
+  sequence-number writes low. A full proof with abc pdr settled one of nine
+  properties in five minutes and was stopped. ``cld_ni_axi_init`` is not in
+  the mesh harness, because the mesh proof stops at depth 6.
 
 Weaknesses
 ----------
@@ -97,10 +133,10 @@ Weaknesses
 - The Verilator lint of each 8x8 build takes about six minutes of processor
   time and 4 GiB, because Verilator writes the logic of every router and
   interface instance out separately. Hierarchical Verilation stops with an
-  internal error on the struct type parameters in Verilator 5.052. Lint
-  without Verilator's data-flow optimizer takes about 40% less, but then
-  reports a vector-level false loop on ``lane_go`` in ``cld_targ_inject``.
-  The testbenches avoid the cost by taking the router and the initiator
+  internal error on the struct type parameters in Verilator 5.052, and
+  ``--hierarchical`` is ignored in lint-only mode. ``make lint`` runs
+  without the data-flow optimizer (``-fno-dfg``), which takes 28% to 42% less
+  processor time. The testbenches avoid the cost by taking the router and the initiator
   interface from libraries built once per configuration. Those libraries
   exist for ``CldDefaultCfg`` and ``CldSmallCfg`` only and have no trace
   output. The small-configuration libraries are built with coverage, the
@@ -184,20 +220,21 @@ Weaknesses
 - An express head ranks by its lateness against a stamp of 8 bits, so a
   head 256 or more cycles late ranks as on time until its lateness reaches 8
   again. The ranking also assumes that every router leaves reset in the same
-  cycle, which no test checks across the whole mesh.
-- When express heads of one lateness level contend for one output, the VC
-  and switch arbiters keep separate age orders. Where they disagree, a cycle
-  is lost, so a contended output sends an express flit every two or three
-  cycles. This follows from reading the allocators and is not measured.
+  cycle. The ``cfg`` testbench checks in every cycle that every node stage of
+  the tree leaves reset with ``cld_cfg``, at tree depths 5 and 3. The small
+  mesh testbench asserts that every router leaves reset in the same cycle,
+  but its routers share one reset net there, and the 8x8 mesh and top-level
+  testbenches do not check it.
+- A contended express output loses a cycle when the VC arbiter grants an
+  express output VC to a head that its own input arbiter passes over in that
+  cycle for the port's other express VC (finding A1 of :doc:`design_review`).
+  Every fix found puts the input arbiter ahead of VC allocation or loses the
+  arbitration bound. ``router/express_two_class_ports`` builds such traffic
+  and passes, so no test shows the lost cycle.
 - The open-loop saturation verdict allows the source backlog to grow by one
   packet per tile from the first half of the window to the second. Without
   that margin the adaptive figure would be 0.17. Allocation loss and the
   express check of the link monitor are estimated from the links only.
-- ``top_small`` reaches nine fewer router branches when only its testbench
-  code is built without coverage counters, with the same seeds and end time.
-  The testbench and the design are therefore not ordered the same way in the
-  two builds, which points to a race between the stimulus processes and the
-  design that has not been traced.
 - A stream endpoint with packets of two closed flows waiting leaves one
   packet buffer to its other flows, which then run well below the port rate.
   No test measures this case.
@@ -205,8 +242,35 @@ Weaknesses
   the register bus never sees because every RX_WINDOW write needs DRAINED. An
   RX_FLOW write that changes the expected sequence number while packets are
   held would strand them, and is likewise reachable only without DRAINED.
-- The formal harnesses read router internals by hierarchical name, so a
-  renamed signal stops a proof with an elaboration error.
+- The router proof harness reads router internals by hierarchical name, all
+  in one block of ``cld_router_formal``, so a renamed signal stops the proof
+  with an elaboration error until that block is changed.
 - Failing interface and mesh proofs end with an error status, not FAIL,
   because the trace converter cannot read their traces. The fault runs count
   a reported failed assertion as caught.
+- Each stage of the reset release tree passes its reset input to its output
+  through an AND gate, so that a reset held from power-up reaches every node
+  at once. This adds a combinational path from each stage's reset input to
+  its output, and the change came after the design review of the tree.
+- The configuration tree assumes that no register-to-register hop is longer
+  than two tiles. Stages at positions under a region sit inside the region,
+  and no run measures the wire lengths. Regions longer than four tiles or
+  wider than two would need request and reset ports per access point on the
+  wrappers.
+- Every APB transfer now takes 13 cycles at 8x8, so a full table load takes
+  about 44,000 cycles instead of about 19,000 and lengthens every top-level
+  test. The top-level tests wait on PREADY and DRAINED and do not check the
+  exact access latency, the DRAINED window or the first injection D+1 cycles
+  after DRAIN clears (finding T2). The ``cfg`` testbench checks the request
+  at every node against the one ``cld_cfg`` drove D cycles earlier, but only
+  at D of 5 and 3, so the depth of 2 of the gate-level configuration is not
+  covered there. Some ``cfg_drain`` rounds of the stream builds set DRAIN
+  with no flit in the mesh and only check that DRAINED follows.
+- The pseudo-random tie rule was chosen on one seed at load steps of 0.02,
+  where the three rules measured (lowest port, alternating, pseudo-random)
+  differed by less than the run-to-run spread, and on tables that still held
+  three-port masks. The tie split itself is checked only through the
+  zero-load tests, which accept any port of the mask.
+- Separate ``dv/run_suite.sh`` runs that share one build folder can break each
+  other with a library hash mismatch, because each builds the libraries it
+  lists.

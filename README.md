@@ -45,8 +45,11 @@ point a 256-bit stream pair, for layer-to-layer activation forwarding.
 
 The stream build (`cld_noc_stream`) replaces the initiator interfaces with
 `cld_ni_stream` and the region wrappers with `cld_region_wrap_stream`, and
-keeps `cld_noc_core`, which holds `cld_mesh`, `cld_cfg` and one
-`cld_node_status` per node for the combining of their status. Its ports and
+keeps `cld_noc_core`, which holds `cld_mesh`, `cld_cfg` and the
+configuration tree (`cld_cfg_tree`, built from `cld_cfg_stage` blocks and one
+`cld_node_status` per node). The tree carries register requests out to every
+node, node status back to `cld_cfg` and the release of the network reset,
+each through registered stages of equal depth. The stream build's ports and
 rules are in `doc/stream.rst`.
 
 ## Running
@@ -59,11 +62,11 @@ make lint test coverage elab formal mutants
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/cld_noc_*.f`) |
+| `make lint` | Verilator `-Wall` without its data-flow optimizer (`-fno-dfg`), and slang, on every shipped build (`rtl/cld_noc_*.f`) |
 | `make test` | every testbench listed in `dv/*/tests.txt`, the 8x8 top-level and mesh benches included |
 | `make coverage` | merges the line and branch coverage that `make test` collects from the unit and small-configuration testbenches, prints it per RTL file against the 90% targets, and checks that a test of every cover point in the test plans passed |
 | `make elab` | reads each build into Yosys, one elaboration per module, and fails on latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | every SymbiYosys proof under `dv/formal*` (one router, the 3x3 mesh, the reorder buffer) and each harness in Verilator |
+| `make formal` | every SymbiYosys proof under `dv/formal*` (one router, the 3x3 mesh, the reorder buffer, the stream receiver) and each harness in Verilator |
 | `make mutants` | the enabled rows of the mutant table in `dv/mutants` |
 
 `.ci/run` installs the Debian packages it uses, runs these stages in turn,
@@ -74,7 +77,9 @@ from Verilator libraries that are built once per configuration (`dv/lib`,
 listed in each folder's `libraries.txt`), because Verilator otherwise writes
 the logic of every instance out separately. `USE_LIBRARIES=0` builds them
 from the RTL instead. `make test` builds the libraries first and each
-testbench once for its whole test list. The generated C++ is compiled at
+testbench once for its whole test list. Builds and single tests share one
+pool of slots, so the tests of one bench run side by side once it is built.
+The generated C++ is compiled at
 `-O1`, except the files that hold a testbench's long stimulus process, which
 compile about five times as fast at `-O0`. When ccache is installed, the
 testbenches share the compiled Verilator runtime through `build/ccache`.
@@ -89,7 +94,7 @@ These targets run outside CI:
 | `make tops` | checks that the two build tops hold nothing but blocks, wires and constants |
 | `make place` | one block through placement, timed with estimated wires |
 | `make pnr PNR_UNIT=name` | one unit through the stock OpenROAD flow to detailed routing, timed at both corners |
-| `make gate` | the smallest memory build as a netlist in Icarus, started from unknown state |
+| `make gate` | the smallest memory build (`make gate-mem`) and the smallest stream build (`make gate-stream`), each as a netlist in Icarus started from unknown state |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 Icarus Verilog, OpenSTA and the OpenROAD flow scripts with ASAP7, and rumur
@@ -106,13 +111,18 @@ weaknesses are listed in `doc/known_issues.rst`.
 Features that work, each exercised by a test under `make test`:
 
 - routers with six VCs of four flits per port, empty-buffer bypass, lookahead
-  table routing, adaptive port selection with fallback to escape, express
-  priority with contending express heads ordered by their lateness against
-  the zero-load schedule, unroutable-entry sinking and dropping of flits on
-  VC 6 and 7, both with error reports;
+  table routing, a stage 1 that allocates on the control registers of the
+  first two buffer entries and reads the granted flit in stage 2, adaptive
+  port selection with a pseudo-random tie preference per input port and
+  fallback to escape, express priority with contending express heads ordered
+  by their lateness against the zero-load schedule and sent to the output
+  arbiter only with their VC grant, unroutable-entry sinking and dropping of
+  flits on VC 6 and 7, both with error reports;
 - the C reference model, which builds all-to-all and application-specific
-  tables with the closure rule, balances escape crossings of the narrow cuts,
-  and checks reachability and acyclicity of the escape and express graphs;
+  tables with the closure rule, balances the adaptive masks on the load of the
+  communication graph and the escape crossings of the narrow cuts, predicts
+  the load of every link, and checks reachability and acyclicity of the
+  escape and express graphs;
 - the initiator interface: clock crossing, write packing and read unpacking
   for every AXI4 burst type and size, burst splitting, address and
   access-point decode, ordering holds, reorder buffer, local errors,
@@ -130,11 +140,13 @@ Features that work, each exercised by a test under `make test`:
   leaves a sender hung;
 - the APB configuration block with drain, drained status, error logs that
   flag a second report of one node in the same cycle, and interrupts, and the
-  register header `sw/cld_regs.h`;
-- proofs of one router, a 3x3 mesh with a 1x1 region and the reorder buffer
-  (`make formal`), and Murphi models of the ordering and reservation
-  protocol (`make model`);
-- a gate-level test of the smallest memory build (`make gate`).
+  register header `sw/cld_regs.h`. Requests, node status and the network
+  reset release pass a registered tree of depth 5 at 8x8, so every APB
+  transfer takes 13 cycles and every router and interface leaves reset in the
+  same cycle;
+- proofs of one router, a 3x3 mesh with a 1x1 region, the reorder buffer and
+  the stream receiver (`make formal`), and Murphi models of the ordering and
+  reservation protocol (`make model`).
 
 Measured results against the targets of the requirements:
 
@@ -142,15 +154,16 @@ Measured results against the targets of the requirements:
 | --- | --- | --- | --- |
 | Zero-load latency, default tables, all 4,648 routes | at most 3h+4 | no route above 3h+4, worst margin 0 | `make test` (`mesh_default/zero_load`) |
 | Zero-load latency, small configuration, 324 routes | at most 3h+4 | exactly 3h+4 on every route | `make test` (`mesh/small_zero_load`) |
-| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.180 adaptive, 0.150 escape-only (missed) | `make measure` (`mesh_default/saturation_openloop_adaptive`, `saturation_openloop_escape`) |
-| Saturation, 5-flit packets, default configuration, backlogged sources | 0.28 flit/node/cycle | 0.150 adaptive, 0.118 escape-only (missed) | `make measure` (`mesh_default/saturation_adaptive`, `saturation_escape`) |
+| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.19 (seed 1) and 0.20 (seed 2) adaptive, 0.15 escape-only on both seeds (missed) | `make measure` (`mesh_default/saturation_openloop_adaptive`, `saturation_openloop_escape`) |
+| Saturation, 5-flit packets, default configuration, backlogged sources | 0.28 flit/node/cycle | 0.150 adaptive, 0.118 escape-only (missed), measured before the adaptive masks were balanced and not run since | `make measure` (`mesh_default/saturation_adaptive`, `saturation_escape`) |
 | Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.314 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
-| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 3, 1, 3 and 2 cycles | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
+| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 4, 3, 2 and 3 cycles | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
-| RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 99.4% of Verilator line points (2,936 of 2,955), 98.5% of branches (12,266 of 12,454), 39 lines and 44 branches excluded with reasons | `make coverage` |
+| RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 98.9% of Verilator line points (2,924 of 2,957), 97.4% of branches (12,160 of 12,483), 83 lines and 182 branches excluded with reasons | `make coverage` |
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
-| Busiest escape link, uniform traffic, default tables | even share 2.85 | 3.76 (5.62 before balancing) | C model, printed by every `mesh_default` test |
+| Contended express output, both express classes from four inputs | an express flit every cycle | 1,000 of 1,000 cycles, 790 to 800 with one class (credit loop) | `make test` (`router/express_saturate*`, `express_rate*`) |
+| Busiest link, uniform traffic, default tables, predicted without fall-back | even share 2.85 (escape) | even split over the balanced masks 3.06 (bound 0.331), escape routes 3.76 (bound 0.266) | C model, printed by every `mesh_default` test |
 
 The full-size design is timed block by block. `make tops` checks that the two
 build tops hold only blocks, wires and constants, and `make synth` times every
@@ -161,31 +174,60 @@ netlists without wires:
 
 | Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
-| `cld_router`, full size | 480 MHz | 225,846 | 33,027 | +361 ps | `make synth SYNTH_DESIGN=cld_router` |
+| `cld_router`, full size, RTL before the stage-1 restructure | 480 MHz | 225,846 | 33,027 | +361 ps | `make synth SYNTH_DESIGN=cld_router` |
+| `cld_syn_router_reduced` (10-bit payload, four table entries), RTL before the stage-1 restructure | 480 MHz | 33,805 | | +427 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
+| `cld_syn_router_reduced`, current RTL | 480 MHz | 38,816 | 5,385 | +372 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
 | `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 153,653 | 26,992 | +777 ps network, +433 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
 | `cld_ni_axi_targ` | 480 MHz | 53,169 | 7,142 | +869 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
 | `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 123,344 | 23,224 | +861 ps network, +844 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
-| `cld_cfg` | 480 MHz | 5,923 | 833 | +1,107 ps | `make synth SYNTH_DESIGN=cld_cfg` |
-| `cld_node_status` | 480 MHz | 129 | 12 | +203 ps | `make synth SYNTH_DESIGN=cld_node_status` |
+| `cld_cfg`, configuration tree depth 5 | 480 MHz | 857 | 128 | +1,133 ps | `make synth-block SYNTH_DESIGN=cld_cfg` |
+| `cld_cfg_stage` | 480 MHz | 674 | 96 | +1,127 ps | `make synth-block SYNTH_DESIGN=cld_cfg_stage` |
+| `cld_node_status` | 480 MHz | 403 | 69 | +1,129 ps | `make synth-block SYNTH_DESIGN=cld_node_status` |
 | `cld_region_wrap`, center region | 480 MHz | 455,278 | 60,795 | +706 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
+| `cld_region_wrap`, west region | 480 MHz | 339,232 | 45,179 | +722 ps | `make synth SYNTH_DESIGN=cld_syn_region_wrap_west` |
 | `cld_region_wrap_stream`, center region (eight endpoints, 32 `fakeram7_64x256`) | 480 MHz | 691,379 | 144,312 | +500 ps | `make synth SYNTH_DESIGN=cld_region_wrap_stream` |
 
 The receive TDEST node bits of `cld_ni_stream` copy the node strap, so they
 are constant at each instance, and the timing report names them instead of
 timing them. A 64-bit-payload router from earlier RTL met the clock by +6 ps
-after placement (`make place SYNTH_DESIGN=cld_syn_router_narrow`). The
-west-region wrappers have never been synthesized.
+after placement (`make place SYNTH_DESIGN=cld_syn_router_narrow`). The west
+stream wrapper (`cld_syn_region_wrap_stream_west`) has not been synthesized.
+The router and the interface rows other than the configuration tree were
+synthesized on RTL before the changes of the configuration tree and router
+stage 1.
 
-Layout runs (`make pnr`) take the router unit by unit. `cld_vc_alloc`
-passes at both corners with every net routed and no DRC violation. `cld_cfg`
-missed after two attempts, and the switch allocator and input unit were
-stopped in placement, where the switch allocator's stage-1 path misses its
-share of the cycle. The runs and their figures are in
-`doc/implementation.rst`. `make gate` passes: the netlist of the smallest
-memory build (one router, one initiator, one region wrapper, the
-configuration block) leaves reset from unknown state with every checked
-control output known, and writes and reads back one register and one tile
-beat through the region port.
+Layout runs (`make pnr`) take each block whole or unit by unit at about
+40,000 cells or fewer. The router is laid out whole at reduced size
+(`cld_syn_router_reduced`: 10-bit payload and four table entries, with every
+port, all six VCs, four-flit buffers, both allocators and the express
+levels), because the full router is far past that size and stage 1 does not
+read the payload or the tables. The configuration block and the tree stage
+pass, with every net routed, no DRC violation and no negative slack at
+either corner:
+
+| Block | Cells | Area (um2) | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cld_cfg`, configuration tree depth 5 | 1,236 | 313 | +847.9 ps | +29.1 ps | +1,187.2 ps | +26.8 ps | 0 | `make pnr PNR_UNIT=cld_cfg` |
+| `cld_cfg_stage` | 1,330 | 665 | +1,045.1 ps | +23.4 ps | +1,385.8 ps | +30.5 ps | 0 | `make pnr PNR_UNIT=cld_cfg_stage` |
+
+No other block has finished a layout run on the current RTL. The reduced
+router met the clock by +1.5 ps at the slow corner after global routing
+(`make pnr PNR_UNIT=cld_syn_router_reduced`), and its detailed routing had
+not finished. `cld_ni_init_tile`
+(22,106 cells) reached detailed routing, with setup +177.8 ps at the slow
+corner and hold +31.3 ps at the fast corner after global routing. The
+set-ups and the figures of every run are in `doc/implementation.rst`, and
+what was not run is in `doc/known_issues.rst`.
+
+`make gate` synthesizes the smallest memory build (one router, one
+initiator, one region wrapper, the configuration block) and the smallest
+stream build (one router, one stream interface, one stream region wrapper
+with one access point, the configuration block) and runs each netlist in
+Icarus from unknown state. The stream netlist (464,631 cells) leaves reset
+with every checked control output known, writes and reads back one
+register, and carries one frame from a tile port to an access point and
+one back (`make gate-stream`). Both gate-level tests were last run on RTL
+before the configuration tree and the router stage-1 restructure.
 
 `make formal` proves by k-induction that one router, with every port, all
 six VCs and free tables, never returns a spare credit, never lets a credit
@@ -195,14 +237,19 @@ table-following escape and express routes and the arbitration bound are proved
 bounded at six steps from reset on that router, and the same properties
 across a 3x3 mesh with a 1x1 region at depth 6. Per-ID response order,
 reserved response space and no loss or duplication are proved on the reorder
-buffer at eight slots, bounded at depth 9. Each harness also runs in
+buffer at eight slots, bounded at depth 9. Per-flow order, slot reservation
+by window credits and no loss by refusal are proved on the stream receiver
+at two flows and four slots, bounded at depth 12. Each harness also runs in
 Verilator with the properties as concurrent assertions. These depths are
-short of what the requirements ask, and the stream receiver has no proof
-(`doc/formal.rst`, `doc/known_issues.rst`).
+short of what the requirements ask (`doc/formal.rst`,
+`doc/known_issues.rst`).
 
-`.ci/run` on two cores (`taskset -c 0,1`) passed in 2,239 s (37 minutes)
-against the 30 minutes aimed at, while synthesis and layout runs used the
-other cores of the machine: lint 354 s, test 1,001 s (242 tests, coverage on
-the unit and small-configuration testbenches), coverage 5 s, elab 21 s,
-formal 641 s (four proofs and three harness simulations) and mutants 217 s
-(34 killed, 2 waived).
+`.ci/run` on two cores (`taskset -c 0,1`) took 3,911 s (65 minutes) against
+the 30 minutes aimed at, while a layout run and 8x8 measurements used the
+other cores of the machine: lint 338 s, test 2,141 s (267 tests, coverage on
+the unit and small-configuration testbenches), coverage 10 s, elab 27 s,
+formal 1,077 s (six proof tasks and four harness simulations) and mutants
+318 s. That run failed its mutant stage, because six rows of
+`cld_ni_stream_rx` still named lines that had moved. The rows were moved to
+their lines, and `make mutants` then passed on its own (35 killed, 1
+waived). The whole run was not repeated.
