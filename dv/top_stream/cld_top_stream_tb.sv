@@ -1421,15 +1421,13 @@ module cld_top_stream_tb;
       reg_write(stream_reg(e, int'(OffsetStreamBucketRate)), 32'd13);
   endtask
 
+  `include "cld_drain_check.svh"
+
   // Drain with frames in flight toward the corner tiles, which DRAINED must wait for
   task automatic test_cfg_drain();
-    logic [RegWidth-1:0] data;
     int_queue_t corners;
     int source[4];
     int destination[4];
-    int polls_busy;
-    bit drained;
-    longint entered;
     corners = corner_nodes();
 
     // Send from each corner tile to the opposite one
@@ -1457,33 +1455,7 @@ module cld_top_stream_tb;
           txs[source[i]].send(make_frame(source[i], destination[i], 1 + int'(rng.below(16))));
       end
 
-      // Set DRAIN at a different point of the traffic in each round
-      repeat (10 + 23 * round) @(posedge clk_noc);
-      @(negedge clk_noc);
-      step($sformatf("round %0d: DRAIN with %0d flits in the mesh", round,
-                     mesh_flits_in - mesh_flits_out));
-      reg_write(RegCtrl, 32'h1);
-      drained = 1'b0;
-      polls_busy = 0;
-      for (int i = 0; i < 2000 && !drained; i++) begin
-        mesh_busy = 1'b0;
-        reg_read(RegStatus, data);
-        if (data[0]) begin
-          drained = 1'b1;
-          if (mesh_busy)
-            report_error("test", "STATUS.DRAINED read 1 while a flit was in the mesh");
-        end else if (mesh_busy) begin
-          polls_busy++;
-        end
-      end
-      if (!drained) report_error("test", "STATUS.DRAINED never read 1");
-      step($sformatf("DRAINED after %0d reads that saw flits in the mesh", polls_busy));
-
-      // Nothing may move while the network stays drained
-      entered = mesh_flits_in;
-      repeat (100) @(posedge clk_noc);
-      if (mesh_flits_in != entered || mesh_flits_in != mesh_flits_out)
-        report_error("test", "a flit entered the mesh while it was drained");
+      drain_in_flight(round);
       resume();
       wait_delivered();
     end
