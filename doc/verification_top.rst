@@ -46,7 +46,9 @@ the links hold random values in the first cycle of reset.
        shuffled completion across IDs that keeps per-ID order. Words marked in
        the model answer SLVERR and are not written.
    * - ``cld_apb_master``
-     - APB4 master with a PREADY timeout.
+     - APB4 master with a PREADY timeout. A transfer that is asked for in the
+       cycle after the previous one completes starts its setup phase at once,
+       with no idle cycle between the two.
 
 The region slave checks every request against the region-port rules of the
 interface specification. A request must be an INCR burst of 32-byte beats,

@@ -960,10 +960,12 @@ package cld_tb_pkg;
   class cld_apb_master;
     virtual cld_apb_if vif;
     int timeout;
+    realtime ended;
 
     function new(virtual cld_apb_if vif);
       this.vif = vif;
       this.timeout = 200;
+      this.ended = -1.0;
     endfunction
 
     task automatic access (bit write, logic [ApbAddrWidth-1:0] addr, logic [RegWidth-1:0] wdata,
@@ -973,9 +975,12 @@ package cld_tb_pkg;
       rdata = '0;
       err   = 1'b1;
 
-      // Setup phase
-      @(posedge vif.clk);
-      #1;
+      // Go straight to the setup phase when the previous transfer ended at this
+      // edge. APB allows it, and it saves a cycle on every table entry.
+      if ($realtime != ended) begin
+        @(posedge vif.clk);
+        #1;
+      end
       req = '0;
       req.paddr = addr;
       req.pwrite = write;
@@ -1005,6 +1010,7 @@ package cld_tb_pkg;
       @(posedge vif.clk);
       #1;
       vif.req = '0;
+      ended = $realtime;
     endtask
 
     task automatic write(logic [ApbAddrWidth-1:0] addr, logic [RegWidth-1:0] wdata, output bit err);
