@@ -104,10 +104,13 @@ Running the tests
 ``make test`` builds ``dv/top_stream_small`` and ``dv/top_stream`` and runs
 their lists with random initial state and seed 1. Both take the router and
 ``cld_ni_stream`` from testbench libraries built once per configuration, as
-the memory build's testbenches do. Both lists also run ``cfg_nodes``,
-``cfg_drain``, ``cfg_reports`` and ``cfg_reset_access``, which are described in
-:doc:`verification_top` (Configuration tests). To run one test by hand, you
-build the folder from the RTL and pass the test's plusargs.
+the memory build's testbenches do. The access points of the stream region
+wrapper take their network side (``cld_ni_stream_net``) from a library too,
+because Verilator otherwise writes out part of its logic once for every access
+point. Both lists also run ``cfg_nodes``, ``cfg_drain``, ``cfg_reports`` and
+``cfg_reset_access``, which are described in :doc:`verification_top`
+(Configuration tests). To run one test by hand, you build the folder from the
+RTL and pass the test's plusargs.
 
 .. code-block:: sh
 
