@@ -5,7 +5,7 @@ Line and branch coverage is collected by Verilator in the same builds and runs
 as ``make test``. Every testbench named in ``dv/coverage/benches.txt`` is
 built with ``--coverage-line`` and ``--coverage-user``, and each test writes
 its own data file to ``build/<bench>/coverage/tests/<test>.dat``. When a
-covered testbench takes the router, an initiator or stream interface,
+covered testbench takes the router, an initiator, target or stream interface,
 or the network side of a stream interface from a library, the library is built
 with the same options, so the mesh and the small top-level testbenches count the
 RTL inside it.

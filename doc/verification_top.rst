@@ -132,16 +132,17 @@ plusargs to the binary.
      - 2,000,000
      - Network-cycle limit
 
-The router and the initiator interface are compiled once per configuration,
-not once per instance. Each folder's ``libraries.txt`` names the modules and
-their configuration, and ``dv/run_suite.sh`` Verilates each of them with
-``--lib-create`` from its parameterless top in ``dv/lib``, with assertions on
-and random initial state, and reuses the library in every folder of that
-configuration. In the testbench, a module of the same name and parameters from
-``dv/lib`` takes the place of the RTL file, and the build stops when its
-parameters differ from those of the library. Signals inside the two modules
-cannot be traced, so you set ``USE_LIBRARIES=0`` to build a folder from the RTL
-alone. ``make lint`` and ``make elab`` always read the RTL.
+The router, the initiator interface and the target interface are compiled once
+per configuration, not once per instance. Each folder's ``libraries.txt``
+names the modules and their configuration, and ``dv/run_suite.sh`` Verilates
+each of them with ``--lib-create`` from its parameterless top in ``dv/lib``,
+with assertions on and random initial state, and reuses the library in every
+folder of that configuration. In the testbench, a module of the same name and
+parameters from ``dv/lib`` takes the place of the RTL file, and the build
+stops when its parameters differ from those of the library. Signals inside
+these modules cannot be traced, so you set ``USE_LIBRARIES=0`` to build a
+folder from the RTL alone. ``make lint`` and ``make elab`` always read the
+RTL.
 
 A passing test writes its coverage data itself, through
 ``cld_coverage_save`` in ``dv/common/cld_coverage.cpp``, just before
