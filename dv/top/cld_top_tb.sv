@@ -201,12 +201,38 @@ module cld_top_tb;
   // ---------------------------------------------------------------------------
   // Topology helpers
 
+  // Look the topology up in tables filled once at the start, because every call
+  // of a configuration function with a variable argument is compiled in full
+  bit node_is_live[MaxNodes];
+  int node_tile_of[MaxNodes];
+  int tile_node_of[MaxNodes];
+  int region_aps[MaxRegions];
+  int ap_node_of[MaxRegions][MaxApsPerRegion];
+  int ap_dir_of[MaxRegions][MaxApsPerRegion];
+  int ap_port_of[MaxRegions][MaxApsPerRegion];
+
+  function automatic void fill_topology();
+    for (int n = 0; n < NumNodes; n++) begin
+      node_is_live[n] = node_live(CFG, n);
+      node_tile_of[n] = node_tile(CFG, n);
+    end
+    for (int t = 0; t < NumTiles; t++) tile_node_of[t] = tile_node(CFG, t);
+    for (int r = 0; r < NumRegions; r++) begin
+      region_aps[r] = num_aps(CFG, r);
+      for (int ap = 0; ap < region_aps[r]; ap++) begin
+        ap_node_of[r][ap] = ap_node(CFG, r, ap);
+        ap_dir_of[r][ap]  = ap_dir(CFG, r, ap);
+        ap_port_of[r][ap] = axi_port_base(CFG, r) + ap_axi_port(CFG, r, ap);
+      end
+    end
+  endfunction
+
   function automatic logic [ApbAddrWidth-1:0] node_reg(int node, logic [CfgOffsetWidth-1:0] offset);
     return 24'h10_0000 | (ApbAddrWidth'(node) << 12) | ApbAddrWidth'(offset);
   endfunction
 
   function automatic int port_of_region(int region, int ap);
-    return axi_port_base(CFG, region) + ap_axi_port(CFG, region, ap);
+    return ap_port_of[region][ap];
   endfunction
 
   function automatic int region_of_port(int port);
@@ -240,7 +266,7 @@ module cld_top_tb;
     if (cld_model_check() != 0) report_error("model", "table check failed");
     for (int n = 0; n < NumNodes; n++) begin
       for (int d = 0; d < NumNodes; d++) begin
-        table_entry[n][d] = node_live(CFG, n) ? RegWidth'(cld_model_table_entry(n, d)) : '0;
+        table_entry[n][d] = node_is_live[n] ? RegWidth'(cld_model_table_entry(n, d)) : '0;
       end
     end
   endfunction
@@ -269,10 +295,10 @@ module cld_top_tb;
     int node;
     int access_node;
     if (active_tiles.size() == 0 || active_tiles[$] != tile) active_tiles.push_back(tile);
-    node = tile_node(CFG, tile);
-    for (int ap = 0; ap < num_aps(CFG, region); ap++) begin
+    node = tile_node_of[tile];
+    for (int ap = 0; ap < region_aps[region]; ap++) begin
       if (only_ap >= 0 && ap != only_ap) continue;
-      access_node = ap_node(CFG, region, ap);
+      access_node = ap_node_of[region][ap];
       need_route(node, access_node);
       need_route(access_node, node);
     end
@@ -289,13 +315,13 @@ module cld_top_tb;
 `else
     case (test_name)
       "west_around": begin
-        south_tile = node_tile(CFG, ap_node(CFG, 1, 0));
-        north_tile = node_tile(CFG, ap_node(CFG, 1, num_aps(CFG, 1) - 1));
+        south_tile = node_tile_of[ap_node_of[1][0]];
+        north_tile = node_tile_of[ap_node_of[1][region_aps[1] - 1]];
         need_tile(south_tile, 1);
         need_tile(north_tile, 1);
       end
       "bandwidth":
-      need_tile(node_tile(CFG, 3 * CFG.mesh_x + 6), 0, ap_index_at(0, 3 * CFG.mesh_x + 2));
+      need_tile(node_tile_of[3 * CFG.mesh_x + 6], 0, ap_index_at(0, 3 * CFG.mesh_x + 2));
       "ap_spread": begin
         need_tile(0, 0);
         need_tile(0, 1);
@@ -306,7 +332,7 @@ module cld_top_tb;
       "cfg_drain", "cfg_reset_access": begin
         corners = corner_nodes();
         foreach (corners[i]) begin
-          for (int r = 0; r < NumRegions; r++) need_tile(node_tile(CFG, corners[i]), r);
+          for (int r = 0; r < NumRegions; r++) need_tile(node_tile_of[corners[i]], r);
         end
       end
       default: begin
@@ -324,20 +350,20 @@ module cld_top_tb;
     int corner;
     for (int i = 0; i < 4; i++) begin
       corner = ((i / 2) * (CFG.mesh_y - 1)) * CFG.mesh_x + (i % 2) * (CFG.mesh_x - 1);
-      if (node_live(CFG, corner)) nodes.push_back(corner);
+      if (node_is_live[corner]) nodes.push_back(corner);
     end
     return nodes;
   endfunction
 
   // Access point that the reset access-point table gives the smoke burst of a tile
   function automatic int smoke_ap(int region, int tile);
-    return (tile % 8) % num_aps(CFG, region);
+    return (tile % 8) % region_aps[region];
   endfunction
 
   function automatic int ap_index_at(int region, int node);
     int found;
     found = -1;
-    for (int k = 0; k < num_aps(CFG, region); k++) if (ap_node(CFG, region, k) == node) found = k;
+    for (int k = 0; k < region_aps[region]; k++) if (ap_node_of[region][k] == node) found = k;
     return found;
   endfunction
 
@@ -395,7 +421,7 @@ module cld_top_tb;
   task automatic load_tables();
     step("loading escape-only tables");
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       for (int d = 0; d < NumNodes; d++) begin
         cld_mem_set_route(n, d, int'(table_needed[n][d] && table_entry[n][d][0]));
         if (!table_needed[n][d] || table_entry[n][d] == 0) continue;
@@ -417,14 +443,14 @@ module cld_top_tb;
   function automatic void model_setup();
     cld_mem_reset();
     for (int r = 0; r < NumRegions; r++) begin
-      cld_mem_add_region(r, CFG.regions[r].addr_base, CFG.regions[r].addr_mask, num_aps(CFG, r));
-      for (int ap = 0; ap < num_aps(CFG, r); ap++) cld_mem_set_ap_node(r, ap, ap_node(CFG, r, ap));
+      cld_mem_add_region(r, CFG.regions[r].addr_base, CFG.regions[r].addr_mask, region_aps[r]);
+      for (int ap = 0; ap < region_aps[r]; ap++) cld_mem_set_ap_node(r, ap, ap_node_of[r][ap]);
     end
   endfunction
 
   function automatic void model_ap_tables_reset();
     for (int r = 0; r < NumRegions; r++) begin
-      cld_mem_add_region(r, CFG.regions[r].addr_base, CFG.regions[r].addr_mask, num_aps(CFG, r));
+      cld_mem_add_region(r, CFG.regions[r].addr_base, CFG.regions[r].addr_mask, region_aps[r]);
     end
   endfunction
 
@@ -501,14 +527,14 @@ module cld_top_tb;
     reg_write(RegPatience, 32'h4);
 
     step("node registers and their reset values");
-    node = tile_node(CFG, 0);
+    node = tile_node_of[0];
     reg_check(node_reg(node, OffsetNiCtrl), 32'hf0, 32'hff);
     reg_check(node_reg(node, OffsetNiBucketRate), 32'd13, 32'hff);
     reg_check(node_reg(node, OffsetNiBucketDepth), 32'd4, 32'hf);
     reg_check(node_reg(node, OffsetNiLatThreshold), 32'hffff, 32'hffff);
     for (int r = 0; r < NumRegions; r++) begin
       for (int e = 0; e < 8; e++) begin
-        reg_check(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(e % num_aps(CFG, r)),
+        reg_check(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(e % region_aps[r]),
                   32'hf);
       end
     end
@@ -519,7 +545,7 @@ module cld_top_tb;
     if (data != 0) report_error("apb", "undecoded space read non-zero");
     reg_read(node_reg(node, 12'h200), data, 1'b1);
     dead = -1;
-    for (int n = 0; n < NumNodes; n++) if (!node_live(CFG, n)) dead = n;
+    for (int n = 0; n < NumNodes; n++) if (!node_is_live[n]) dead = n;
     reg_read(node_reg(dead, OffsetTable), data, 1'b1);
     reg_read(24'h00_0040, data, 1'b1);
 
@@ -536,11 +562,11 @@ module cld_top_tb;
     reg_write(node_reg(node, OffsetTable + 4), 32'h0);
 
     step("access-point entries at or above the count are refused");
-    reg_write(node_reg(node, OffsetApTable + 4), 32'(num_aps(CFG, 0)), 1'b1);
-    reg_check(node_reg(node, OffsetApTable + 4), 32'(1 % num_aps(CFG, 0)), 32'hf);
-    reg_write(node_reg(node, OffsetApTable + 4), 32'(num_aps(CFG, 0) - 1));
-    reg_check(node_reg(node, OffsetApTable + 4), 32'(num_aps(CFG, 0) - 1), 32'hf);
-    reg_write(node_reg(node, OffsetApTable + 4), 32'(1 % num_aps(CFG, 0)));
+    reg_write(node_reg(node, OffsetApTable + 4), 32'(region_aps[0]), 1'b1);
+    reg_check(node_reg(node, OffsetApTable + 4), 32'(1 % region_aps[0]), 32'hf);
+    reg_write(node_reg(node, OffsetApTable + 4), 32'(region_aps[0] - 1));
+    reg_check(node_reg(node, OffsetApTable + 4), 32'(region_aps[0] - 1), 32'hf);
+    reg_write(node_reg(node, OffsetApTable + 4), 32'(1 % region_aps[0]));
     resume();
   endtask
 
@@ -653,7 +679,7 @@ module cld_top_tb;
     int slow_port;
     int fast_port;
     slow_ap   = 0;
-    fast_ap   = num_aps(CFG, 0) - 1;
+    fast_ap   = region_aps[0] - 1;
     slow_port = port_of_region(0, slow_ap);
     fast_port = port_of_region(0, fast_ap);
     if (slow_port == fast_port) report_error("test", "access points share a port");
@@ -679,9 +705,9 @@ module cld_top_tb;
     step("one burst spanning the slow and the fast access point");
     for (int e = 0; e < 8; e++) begin
       if (port_of_region(
-              0, e % num_aps(CFG, 0)
+              0, e % region_aps[0]
           ) == slow_port && port_of_region(
-              0, (e + 1) % num_aps(CFG, 0)
+              0, (e + 1) % region_aps[0]
           ) == fast_port) begin
         slow = new(1'b0, 4'd6, ap_address(0, e, 0, 7), 15, 4, BurstIncr);
         fast = new(1'b0, 4'd6, ap_address(0, fast_ap, 0, 8), 3, 4, BurstIncr);
@@ -703,7 +729,7 @@ module cld_top_tb;
     int node;
     int dest;
     int ap;
-    node = tile_node(CFG, 0);
+    node = tile_node_of[0];
 
     step("DECERR outside every window");
     masters[0].read(4'd1, UnmappedBase + 32'h100, 3, 4, BurstIncr, b);
@@ -743,7 +769,7 @@ module cld_top_tb;
     step("DECERR for a destination without a table entry");
     addr = ap_address(0, 3, 0, 4);
     ap   = cld_mem_ap_of(node, addr);
-    dest = ap_node(CFG, 0, ap);
+    dest = ap_node_of[0][ap];
     reg_write(RegUnroute, 32'h0);
     reg_write(RegIrqStatus, 32'h3);
     drain();
@@ -779,7 +805,7 @@ module cld_top_tb;
     drain();
     step("write a table entry and LAT_THRESHOLD at every node");
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       dest[n] = int'(rng.below(NumNodes));
       entry[n] = rng.next();
       threshold[n] = rng.next();
@@ -789,14 +815,14 @@ module cld_top_tb;
 
     step("read every node back");
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       reg_check(node_reg(n, OffsetTable + 12'(4 * dest[n])), entry[n] & 32'hfff);
       reg_check(node_reg(n, OffsetNiLatThreshold), threshold[n], 32'hffff);
     end
 
     step("nodes under a region and past the mesh answer PSLVERR");
     for (int n = 0; n < MaxNodes; n++) begin
-      if (n < NumNodes && node_live(CFG, n)) continue;
+      if (n < NumNodes && node_is_live[n]) continue;
       reg_read(node_reg(n, OffsetTable), data, 1'b1);
       if (data != 0) report_error("apb", $sformatf("node %0d read %08h with PSLVERR", n, data));
       reg_read(node_reg(n, OffsetNiLatThreshold), data, 1'b1);
@@ -805,7 +831,7 @@ module cld_top_tb;
 
     step("restore the reset values");
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       reg_write(node_reg(n, OffsetTable + 12'(4 * dest[n])), loaded_value(n, dest[n]));
       reg_write(node_reg(n, OffsetNiLatThreshold), 32'hffff);
     end
@@ -823,7 +849,7 @@ module cld_top_tb;
     rng = new(seed * 53 + 9);
     corners = corner_nodes();
     set_region_timing(6, 10, 0, 1'b1);
-    foreach (corners[i]) masters[node_tile(CFG, corners[i])].set_delays(0, 0);
+    foreach (corners[i]) masters[node_tile_of[corners[i]]].set_delays(0, 0);
 
     // Count from an empty network, because the links may hold random values before reset
     mesh_flits_in  = 0;
@@ -831,7 +857,7 @@ module cld_top_tb;
     for (int round = 0; round < 8; round++) begin
       for (int k = 0; k < 6; k++) begin
         foreach (corners[i]) begin
-          tile = node_tile(CFG, corners[i]);
+          tile = node_tile_of[corners[i]];
           b = new(1'b0, tile_id(k), ap_address((round + k) % NumRegions, int'(rng.below(8)), tile,
                                                8 * round + k), 31, 4, BurstIncr);
           masters[tile].issue(b);
@@ -840,7 +866,7 @@ module cld_top_tb;
 
       drain_in_flight(round);
       resume();
-      foreach (corners[i]) masters[node_tile(CFG, corners[i])].wait_idle();
+      foreach (corners[i]) masters[node_tile_of[corners[i]]].wait_idle();
     end
     set_region_timing(2, 0, 0, 1'b0);
   endtask
@@ -874,10 +900,10 @@ module cld_top_tb;
     node[1] = issue_second;
     low = (node[0] < node[1]) ? 0 : 1;
     for (int i = 0; i < 2; i++) begin
-      tile[i] = node_tile(CFG, node[i]);
+      tile[i] = node_tile_of[node[i]];
       addr = ap_address(0, 3, tile[i], 20);
       ap[i] = cld_mem_ap_of(node[i], addr);
-      dest[i] = ap_node(CFG, 0, ap[i]);
+      dest[i] = ap_node_of[0][ap[i]];
       masters[tile[i]].set_delays(0, 0);
       b[i] = new(1'b0, 4'd9, addr, 3, 4, BurstIncr);
     end
@@ -903,15 +929,13 @@ module cld_top_tb;
     data = '0;
     for (int polls = 0; polls < 50 && !data[0]; polls++) reg_read(RegUnroute, data);
     if (data[1:0] != 2'b11 || data[7:2] != 6'(node[low]) || data[13:8] != 6'(dest[low]) ||
-        data[16:14] != 3'(ap_dir(CFG, 0, ap[low])))
+        data[16:14] != 3'(ap_dir_of[0][ap[low]]))
       report_error("test", $sformatf(
                    "UNROUTE %08h, expected node %0d, destination %0d port %0d, overflow",
                    data,
                    node[low],
                    dest[low],
-                   ap_dir(
-                       CFG, 0, ap[low]
-                   )
+                   ap_dir_of[0][ap[low]]
                    ));
     reg_check(RegIrqStatus, 32'h2, 32'h2);
     reg_write(RegUnroute, 32'h0);
@@ -966,7 +990,7 @@ module cld_top_tb;
     model_ap_tables_reset();
     bring_up();
     foreach (corners[i]) begin
-      tile = node_tile(CFG, corners[i]);
+      tile = node_tile_of[corners[i]];
       for (int r = 0; r < NumRegions; r++) begin
         masters[tile].write(4'd1, ap_address(r, 1, tile, 2), 7, 4, BurstIncr, b);
         masters[tile].read(4'd1, ap_address(r, 1, tile, 2), 7, 4, BurstIncr, b);
@@ -983,12 +1007,12 @@ module cld_top_tb;
     int tile;
     for (int r = 0; r < NumRegions; r++) begin
       tile = r;
-      node = tile_node(CFG, tile);
-      step($sformatf("region %0d: reset table spreads over %0d access points", r, num_aps(CFG, r)));
+      node = tile_node_of[tile];
+      step($sformatf("region %0d: reset table spreads over %0d access points", r, region_aps[r]));
       for (int e = 0; e < 8; e++) begin
         for (int p = 0; p < NumAxiPorts; p++) seen_before[p] = slaves[p].reads_seen;
         masters[tile].read(4'(e), ap_address(r, e, tile, 0), 7, 4, BurstIncr, b);
-        port = port_of_region(r, e % num_aps(CFG, r));
+        port = port_of_region(r, e % region_aps[r]);
         if (slaves[port].reads_seen == seen_before[port]) begin
           report_error("test", $sformatf("region %0d entry %0d: no read on port %0d", r, e, port));
         end
@@ -996,14 +1020,14 @@ module cld_top_tb;
 
       step($sformatf("region %0d: every entry on the last access point", r));
       drain();
-      reg_write(node_reg(node, OffsetApTable + 12'(32 * r)), 32'(num_aps(CFG, r)), 1'b1);
+      reg_write(node_reg(node, OffsetApTable + 12'(32 * r)), 32'(region_aps[r]), 1'b1);
       reg_write(node_reg(node, OffsetApTable + 12'(32 * r)), 32'hf, 1'b1);
       for (int e = 0; e < 8; e++) begin
-        reg_write(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(num_aps(CFG, r) - 1));
-        cld_mem_set_ap_table(node, r, e, num_aps(CFG, r) - 1);
+        reg_write(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(region_aps[r] - 1));
+        cld_mem_set_ap_table(node, r, e, region_aps[r] - 1);
       end
       resume();
-      port = port_of_region(r, num_aps(CFG, r) - 1);
+      port = port_of_region(r, region_aps[r] - 1);
       for (int p = 0; p < NumAxiPorts; p++) seen_before[p] = slaves[p].reads_seen;
       for (int e = 0; e < 8; e++)
       masters[tile].read(4'(e), ap_address(r, e, tile, 1), 7, 4, BurstIncr, b);
@@ -1017,8 +1041,8 @@ module cld_top_tb;
 
       drain();
       for (int e = 0; e < 8; e++) begin
-        reg_write(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(e % num_aps(CFG, r)));
-        cld_mem_set_ap_table(node, r, e, e % num_aps(CFG, r));
+        reg_write(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), 32'(e % region_aps[r]));
+        cld_mem_set_ap_table(node, r, e, e % region_aps[r]);
       end
       resume();
     end
@@ -1128,9 +1152,9 @@ module cld_top_tb;
 
     step("rewrite a router table while drained");
     for (int d = 0; d < NumNodes; d++) begin
-      if (table_needed[tile_node(CFG, 0)][d] && table_entry[tile_node(CFG, 0)][d] != 0) begin
-        reg_write(node_reg(tile_node(CFG, 0), OffsetTable + 12'(4 * d)), table_value(
-                  tile_node(CFG, 0), d));
+      if (table_needed[tile_node_of[0]][d] && table_entry[tile_node_of[0]][d] != 0) begin
+        reg_write(node_reg(tile_node_of[0], OffsetTable + 12'(4 * d)), table_value(
+                  tile_node_of[0], d));
       end
     end
     repeat (300) @(posedge clk_noc);
@@ -1301,16 +1325,14 @@ module cld_top_tb;
     int seen_before;
     int port;
     south_ap   = 0;
-    north_ap   = num_aps(CFG, 1) - 1;
-    south_tile = node_tile(CFG, ap_node(CFG, 1, south_ap));
-    north_tile = node_tile(CFG, ap_node(CFG, 1, north_ap));
+    north_ap   = region_aps[1] - 1;
+    south_tile = node_tile_of[ap_node_of[1][south_ap]];
+    north_tile = node_tile_of[ap_node_of[1][north_ap]];
     step($sformatf(
          "tile %0d uses access point %0d at node %0d",
          south_tile,
          north_ap,
-         ap_node(
-             CFG, 1, north_ap
-         )
+         ap_node_of[1][north_ap]
          ));
     port = port_of_region(1, north_ap);
     seen_before = slaves[port].reads_seen + slaves[port].writes_seen;
@@ -1324,9 +1346,7 @@ module cld_top_tb;
          "tile %0d uses access point %0d at node %0d",
          north_tile,
          south_ap,
-         ap_node(
-             CFG, 1, south_ap
-         )
+         ap_node_of[1][south_ap]
          ));
     masters[north_tile].write(4'd1, ap_address(1, south_ap, north_tile, 0), 7, 4, BurstIncr, b);
     masters[north_tile].read(4'd1, ap_address(1, south_ap, north_tile, 0), 7, 4, BurstIncr, b);
@@ -1344,7 +1364,7 @@ module cld_top_tb;
     longint window_bytes;
     longint window_cycles;
     real rate;
-    tile = node_tile(CFG, 3 * CFG.mesh_x + 6);
+    tile = node_tile_of[3 * CFG.mesh_x + 6];
     ap = ap_index_at(0, 3 * CFG.mesh_x + 2);
     master = masters[tile];
     master.set_delays(0, 0);
@@ -1406,11 +1426,12 @@ module cld_top_tb;
     #1;
     rst_noc_n  = 1'b0;
     rst_tile_n = '0;
+    fill_topology();
     model_setup();
     build_tables();
     plan_routes();
     #1;
-    for (int t = 0; t < NumTiles; t++) masters[t] = new(tile_vif[t], t, tile_node(CFG, t), seed);
+    for (int t = 0; t < NumTiles; t++) masters[t] = new(tile_vif[t], t, tile_node_of[t], seed);
     for (int p = 0; p < NumAxiPorts; p++) begin
       automatic int region = region_of_port(p);
       slaves[p] = new(

@@ -274,8 +274,24 @@ module cld_top_stream_tb;
     return cld_stream_endpoint_code(endpoint);
   endfunction
 
+  // Look the topology up in tables filled once at the start, because every call
+  // of a configuration function with a variable argument is compiled in full
+  bit node_is_live[MaxNodes];
+  int node_tile_of[MaxNodes];
+  int tile_node_of[MaxNodes];
+  int ap_base_of[MaxRegions];
+
+  function automatic void fill_topology();
+    for (int n = 0; n < NumNodes; n++) begin
+      node_is_live[n] = node_live(CFG, n);
+      node_tile_of[n] = node_tile(CFG, n);
+    end
+    for (int t = 0; t < NumTiles; t++) tile_node_of[t] = tile_node(CFG, t);
+    for (int r = 0; r < int'(CFG.num_regions); r++) ap_base_of[r] = ap_base(CFG, r);
+  endfunction
+
   function automatic int tile_at(int x, int y);
-    return node_tile(CFG, y * CFG.mesh_x + x);
+    return node_tile_of[y * CFG.mesh_x + x];
   endfunction
 
   function automatic logic [ApbAddrWidth-1:0] node_reg(int node, logic [CfgOffsetWidth-1:0] offset);
@@ -349,7 +365,7 @@ module cld_top_stream_tb;
     if (cld_model_check() != 0) report_error("model", "table check failed");
     for (int n = 0; n < NumNodes; n++) begin
       for (int e = 0; e < NumNodes; e++) begin
-        table_entry[n][e] = node_live(CFG, n) ? RegWidth'(cld_model_table_entry(n, e)) : '0;
+        table_entry[n][e] = node_is_live[n] ? RegWidth'(cld_model_table_entry(n, e)) : '0;
       end
     end
     step($sformatf("%s tables for %0d flows, adaptiveness %0.3f", adaptive ? "adaptive" : "escape",
@@ -413,7 +429,7 @@ module cld_top_stream_tb;
     int written;
     written = 0;
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       for (int d = 0; d < NumNodes; d++) begin
         cld_stream_set_route(n, d, int'(table_entry[n][d][0]));
         if (table_entry[n][d] == loaded_entry[n][d]) continue;
@@ -726,7 +742,7 @@ module cld_top_stream_tb;
     end
 
     step("a block for a port without an endpoint answers PSLVERR");
-    node = tile_node(CFG, tile);
+    node = tile_node_of[tile];
     dead_dir = -1;
     for (int d = 0; d < 4; d++) if (!port_region(CFG, node)[d]) dead_dir = d;
     reg_read(node_reg(node, 12'(12'h800 + 12'h100 * dead_dir)), value, 1'b1);
@@ -804,8 +820,8 @@ module cld_top_stream_tb;
 `else
     pairs = '{0 * 1000 + 18, 18 * 1000 + 36, 36 * 1000 + 55, 55 * 1000 + 0, 0 * 1000 + NumTiles,
               36 * 1000 + NumEndpoints - 1, NumTiles * 1000 + 55,
-              (NumTiles + ap_base(CFG, 1)) * 1000 + 18,
-              NumTiles * 1000 + NumTiles + ap_base(CFG, 1)};
+              (NumTiles + ap_base_of[1]) * 1000 + 18,
+              NumTiles * 1000 + NumTiles + ap_base_of[1]};
     graph_source.delete();
     graph_destination.delete();
     foreach (pairs[i]) graph_flow(pairs[i] / 1000, pairs[i] % 1000);
@@ -1045,10 +1061,10 @@ module cld_top_stream_tb;
     router_port = -1;
     for (int d = 0; d < 4; d++) begin
       neighbour_node = neighbour(CFG, node, d);
-      if (neighbour_node >= 0 && node_live(CFG, neighbour_node)) router_port = d;
+      if (neighbour_node >= 0 && node_is_live[neighbour_node]) router_port = d;
     end
     dead = -1;
-    for (int n = 0; n < NumNodes; n++) if (!node_live(CFG, n)) dead = n;
+    for (int n = 0; n < NumNodes; n++) if (!node_is_live[n]) dead = n;
 
     step($sformatf("TDEST node %0d port %0d leads to another router", node, router_port));
     txs[source].send(make_raw(source, 9'((router_port << 6) | node), 4));
@@ -1286,7 +1302,7 @@ module cld_top_stream_tb;
     realtime closest;
     cld_frame frames[2];
     node = endpoint_node(first);
-    for (int n = 0; n < NumNodes; n++) if (!node_live(CFG, n)) dead.push_back(n);
+    for (int n = 0; n < NumNodes; n++) if (!node_is_live[n]) dead.push_back(n);
     for (int k = 0; k < 2; k++) begin
       dest[k] = 9'((4 << 6) | dead[k]);
       record[k] = RegWidth'(node << 2) | (RegWidth'(dest[k][5:0]) << 8) |
@@ -1358,11 +1374,11 @@ module cld_top_stream_tb;
     int ap;
     ap = -1;
     for (int a = 0; a < NumAps && ap < 0; a++) begin
-      if (node_tile(CFG, endpoint_node(NumTiles + a)) >= 0) ap = a;
+      if (node_tile_of[endpoint_node(NumTiles + a)] >= 0) ap = a;
     end
     node = endpoint_node(NumTiles + ap);
     resume();
-    unroute_sweep(node_tile(CFG, node), NumTiles + ap, -8, 24, 3);
+    unroute_sweep(node_tile_of[node], NumTiles + ap, -8, 24, 3);
   endtask
 
 
@@ -1372,7 +1388,7 @@ module cld_top_stream_tb;
     int corner;
     for (int i = 0; i < 4; i++) begin
       corner = ((i / 2) * (CFG.mesh_y - 1)) * CFG.mesh_x + (i % 2) * (CFG.mesh_x - 1);
-      if (node_live(CFG, corner)) nodes.push_back(corner);
+      if (node_is_live[corner]) nodes.push_back(corner);
     end
     return nodes;
   endfunction
@@ -1385,7 +1401,7 @@ module cld_top_stream_tb;
     int dest[MaxNodes];
     step("write a table entry at every node and SBUCKET_RATE at every endpoint");
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       dest[n] = int'(rng.below(NumNodes));
       entry[n] = rng.next();
       reg_write(node_reg(n, OffsetTable + 12'(4 * dest[n])), entry[n]);
@@ -1397,7 +1413,7 @@ module cld_top_stream_tb;
 
     step("read every node back");
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       reg_check(node_reg(n, OffsetTable + 12'(4 * dest[n])), entry[n] & 32'hfff, '1, "TABLE");
     end
     for (int e = 0; e < NumEndpoints; e++)
@@ -1405,7 +1421,7 @@ module cld_top_stream_tb;
 
     step("nodes under a region and past the mesh answer PSLVERR");
     for (int n = 0; n < MaxNodes; n++) begin
-      if (n < NumNodes && node_live(CFG, n)) continue;
+      if (n < NumNodes && node_is_live[n]) continue;
       reg_read(node_reg(n, OffsetTable), data, 1'b1);
       if (data != 0) report_error("apb", $sformatf("node %0d read %08h with PSLVERR", n, data));
       reg_read(node_reg(n, 12'hc00 + 12'(OffsetStreamBucketRate)), data, 1'b1);
@@ -1414,7 +1430,7 @@ module cld_top_stream_tb;
 
     step("restore the tables and rates");
     for (int n = 0; n < NumNodes; n++) begin
-      if (!node_live(CFG, n)) continue;
+      if (!node_is_live[n]) continue;
       reg_write(node_reg(n, OffsetTable + 12'(4 * dest[n])), loaded_entry[n][dest[n]]);
     end
     for (int e = 0; e < NumEndpoints; e++)
@@ -1432,8 +1448,8 @@ module cld_top_stream_tb;
 
     // Send from each corner tile to the opposite one
     foreach (corners[i]) begin
-      source[i] = node_tile(CFG, corners[i]);
-      destination[i] = node_tile(CFG, corners[corners.size()-1-i]);
+      source[i] = node_tile_of[corners[i]];
+      destination[i] = node_tile_of[corners[corners.size()-1-i]];
     end
 `ifndef CLD_SMALL
     graph_source.delete();
@@ -1492,7 +1508,7 @@ module cld_top_stream_tb;
     node[1] = issue_second;
     low = (node[0] < node[1]) ? 0 : 1;
     dead = 0;
-    while (node_live(CFG, dead)) dead++;
+    while (node_is_live[dead]) dead++;
     dest = 9'((4 << 6) | dead);
     step($sformatf("nodes %0d and %0d report an unroutable destination in one cycle", node[0],
                    node[1]));
@@ -1500,7 +1516,7 @@ module cld_top_stream_tb;
     cld_stream_unroute_clear();
     reg_write(RegIrqStatus, 32'h3);
     for (int i = 0; i < 2; i++) begin
-      tile[i] = node_tile(CFG, node[i]);
+      tile[i] = node_tile_of[node[i]];
       txs[tile[i]].gap_pct = 0;
       frames[i] = make_raw(tile[i], dest, 1);
     end
@@ -1554,8 +1570,8 @@ module cld_top_stream_tb;
     step("reload the tables and carry frames after the resets");
     reg_write(RegPatience, 32'h4);
     bring_up();
-    source = node_tile(CFG, corners[0]);
-    destination = node_tile(CFG, far_node);
+    source = node_tile_of[corners[0]];
+    destination = node_tile_of[far_node];
 `ifndef CLD_SMALL
     graph_source.delete();
     graph_destination.delete();
@@ -1947,6 +1963,7 @@ module cld_top_stream_tb;
     #1;
     rst_noc_n  = 1'b0;
     rst_tile_n = '0;
+    fill_topology();
     if (cld_model_from_cfg(CFG) != 0) report_error("model", "topology rejected");
     check_topology();
     if (cld_stream_init() != NumEndpoints) report_error("model", "stream model setup failed");
