@@ -9,7 +9,19 @@ task_timeout=${TASK_TIMEOUT:-1200}
 sim_timeout=${SIM_TIMEOUT:-600}
 # Compile the simulations and their runtime at -O1, which builds much faster than the default -Os
 opt_level=${OPT_FAST:--O1}
+
+# Name the build folder absolutely, because library archives are linked from the simulation folders
 mkdir -p "$build_root"
+build_root=$(cd "$build_root" && pwd)
+
+# Compile the Verilator runtime once for all simulations through ccache, when it is installed
+make_flags="OPT_FAST=$opt_level OPT_SLOW=$opt_level OPT_GLOBAL=$opt_level"
+if [ "${USE_CCACHE:-1}" = 1 ] && command -v ccache >/dev/null 2>&1; then
+  export CCACHE_DIR=${CCACHE_DIR:-$build_root/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros
+  export CCACHE_DEPEND=1
+  make_flags+=" OBJCACHE=ccache"
+fi
 passed=0
 failed=0
 total_start=$SECONDS
@@ -33,6 +45,15 @@ for tool in sby yosys verilator timeout; do
   fi
 done
 
+# Write the processor time, user plus system, of the finished children of this shell
+# The builtin reports only on the shell it runs in, so it must not run in a command substitution.
+children_cpu() {
+  times >"$1.times"
+  awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
+       END { printf "%.0f\n", total }' "$1.times" >"$1"
+  rm -f "$1.times"
+}
+
 # Run one proof task and leave its result in its folder
 run_task() {
   local sby_file=$1 task=$2 dir=$3 log=$4
@@ -40,26 +61,59 @@ run_task() {
   # shellcheck disable=SC2086
   timeout "$task_timeout" sby -f -d "$dir" "$sby_file" $task >"$log" 2>&1
   echo $((SECONDS - start)) >"$dir.seconds"
+  children_cpu "$dir.cpu"
+}
+
+# Build one library of a folder and add its wrapper and archive to the sources of a simulation
+# The mesh harness takes its routers from a library, because Verilator writes the code of every
+# router instance out separately and the build would take eight minutes.
+build_library() {
+  local folder=$1 library=$2 file_list=$3 library_dir=$4 log=$5
+  local prot=${library%_lib}_prot
+  echo "[library] $library" >>"$log"
+  verilator --cc --assert -Wno-fatal -Wno-lint -Wno-style --lib-create "$prot" \
+    --top-module "$library" -f "$folder/$file_list" -Mdir "$library_dir" >>"$log" 2>&1 &&
+    # shellcheck disable=SC2086
+    make -C "$library_dir" -f "V$library.mk" $make_flags "lib$prot.a" >>"$log" 2>&1 &&
+    library_sources+=("$library_dir/$prot.sv" "$library_dir/lib$prot.a")
 }
 
 # Build and run one harness simulation and leave its result in its folder
 run_sim() {
-  local sim_dir=$1 file_list=$2 top=$3
-  shift 3
-  local start=$SECONDS rc=0
+  local folder=$1 sim_dir=$2 file_list=$3 top=$4
+  shift 4
+  local start=$SECONDS rc=0 build_seconds library library_list
+  local library_sources=()
   mkdir -p "$sim_dir"
-  rm -f "$sim_dir/result"
+  rm -f "$sim_dir/result" "$sim_dir/cpu" "$sim_dir/build.log"
+
+  # Build the libraries that the folder lists
+  if [ -f "$folder/libraries.txt" ]; then
+    while read -r library library_list <&4; do
+      case "$library" in
+        '' | '#'*) continue ;;
+      esac
+      if ! build_library "$folder" "$library" "$library_list" "$sim_dir/$library" "$sim_dir/build.log"; then
+        echo "library $library, log $sim_dir/build.log" >"$sim_dir/result"
+        return
+      fi
+    done 4<"$folder/libraries.txt"
+  fi
+
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --build-jobs 1 -MAKEFLAGS "OPT_FAST=$opt_level OPT_SLOW=$opt_level OPT_GLOBAL=$opt_level" \
-      -f "$file_list" --top-module "$top" -Mdir "$sim_dir" -o Vtb \
-      >"$sim_dir/build.log" 2>&1; then
+      --build-jobs 1 -MAKEFLAGS "$make_flags" \
+      -f "$folder/$file_list" "${library_sources[@]}" --top-module "$top" -Mdir "$sim_dir" -o Vtb \
+      >>"$sim_dir/build.log" 2>&1; then
     echo "build, log $sim_dir/build.log" >"$sim_dir/result"
     return
   fi
+  build_seconds=$((SECONDS - start))
   timeout "$sim_timeout" "$sim_dir/Vtb" +verilator+seed+1 "$@" >"$sim_dir/run.log" 2>&1 || rc=$?
+  children_cpu "$sim_dir/cpu"
   if [ "$rc" -eq 0 ] && tail -n 5 "$sim_dir/run.log" | grep -qw PASS &&
       ! grep -q "%Error" "$sim_dir/run.log"; then
-    echo "pass $((SECONDS - start)) s" >"$sim_dir/result"
+    echo "pass $((SECONDS - start)) s, $(cat "$sim_dir/cpu") s of processor time, build $build_seconds s" \
+      >"$sim_dir/result"
   else
     echo "exit $rc, log $sim_dir/run.log" >"$sim_dir/result"
   fi
@@ -72,11 +126,15 @@ wait_slot() {
   done
 }
 
-# Collect the proof folders
+# Collect the proof folders, or take those named in FORMAL_FOLDERS
 folders=(dv/formal)
 for folder in dv/formal_*/; do
   [ -d "$folder" ] && folders+=("${folder%/}")
 done
+if [ -n "${FORMAL_FOLDERS:-}" ]; then
+  read -r -a folders <<<"$FORMAL_FOLDERS"
+  echo "[note] only $FORMAL_FOLDERS"
+fi
 
 # Start every task of every proof file, at most FORMAL_JOBS jobs at a time
 names=()
@@ -111,7 +169,7 @@ for folder in "${folders[@]}"; do
         dir="$build_root/$group/${base}_$task"
       fi
       mkdir -p "$build_root/$group"
-      rm -rf "$dir" "$dir.seconds"
+      rm -rf "$dir" "$dir.seconds" "$dir.cpu"
       wait_slot
       echo "[run] $name"
       run_task "$sby_file" "$task" "$dir" "$dir.log" &
@@ -122,8 +180,6 @@ for folder in "${folders[@]}"; do
 done
 
 # Start the simulations in the same pool
-# Each simulation build takes one core beside the proofs rather than waiting for all of them,
-# because the C++ compiler of the mesh harness takes about as long as the longest proof.
 sim_names=()
 sim_dirs=()
 for folder in "${folders[@]}"; do
@@ -144,7 +200,7 @@ for folder in "${folders[@]}"; do
     wait_slot
     echo "[build] $group/$top${plusargs:+ $plusargs}"
     # shellcheck disable=SC2086
-    run_sim "$build_root/$group/sim_$top" "$folder/$file_list" "$top" ${plusargs:-} &
+    run_sim "$folder" "$build_root/$group/sim_$top" "$file_list" "$top" ${plusargs:-} &
     sim_names+=("$group/sim/$top")
     sim_dirs+=("$build_root/$group/sim_$top")
   done 3<"$folder/sim.txt"
@@ -157,7 +213,7 @@ for i in "${!names[@]}"; do
   dir=${dirs[$i]}
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
   seconds=$(cat "$dir.seconds" 2>/dev/null || echo ?)
-  detail="${status:-no status}, $seconds s"
+  detail="${status:-no status}, $seconds s, $(cat "$dir.cpu" 2>/dev/null || echo ?) s of processor time"
   if [ "$status" = PASS ]; then
     report "$name" pass "$detail"
   else

@@ -6,7 +6,7 @@ depth 6
 abc bmc3
 
 [script]
-read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_mesh.sv cld_mesh_formal_tables_pkg.sv cld_mesh_formal.sv --top cld_mesh_formal
+read_slang -D FORMAL cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_mesh.sv cld_mesh_formal_pkg.sv cld_mesh_formal_tables_pkg.sv cld_mesh_formal.sv --top cld_mesh_formal
 hierarchy -top cld_mesh_formal
 
 # Replace the tables by the contents the configuration block loads
@@ -29,6 +29,7 @@ rtl/router/cld_vc_alloc.sv
 rtl/router/cld_sw_alloc_xbar.sv
 rtl/router/cld_router.sv
 rtl/router/cld_mesh.sv
+dv/formal_mesh/cld_mesh_formal_pkg.sv
 dv/formal_mesh/cld_mesh_formal_tables_pkg.sv
 dv/formal_mesh/cld_mesh_formal.sv
 dv/formal_mesh/tables.ys

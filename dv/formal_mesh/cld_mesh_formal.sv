@@ -2,6 +2,7 @@
 
 module cld_mesh_formal
   import cld_pkg::*;
+  import cld_mesh_formal_pkg::*;
   import cld_mesh_formal_tables_pkg::*;
 #(
     parameter bit SINKS_READY = 1'b0,
@@ -9,9 +10,7 @@ module cld_mesh_formal
     parameter int unsigned MAX_FLITS = 5,
     parameter int unsigned STOP = 0,
     parameter int unsigned PACKETS = 0,
-    parameter int unsigned BOUND = 0,
-    localparam int unsigned Endpoints = 12,
-    localparam int unsigned EndpointIndexWidth = 4
+    parameter int unsigned BOUND = 0
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -37,39 +36,10 @@ module cld_mesh_formal
     input cld_vc_t [Endpoints-1:0] return_vc_i
 );
 
-  // 3x3 mesh with a 1x1 region at the centre, served by one AXI port
-  localparam cld_region_t RegionCentre = '{
-      x0: 1,
-      y0: 1,
-      width: 1,
-      height: 1,
-      addr_base: 32'h8000_0000,
-      addr_mask: 32'h00ff_ffff,
-      num_ports: 1
-  };
-
-  localparam cld_cfg_t MeshCfg = '{
-      mesh_x: 3,
-      mesh_y: 3,
-      num_regions: 1,
-      regions: '{RegionNone, RegionNone, RegionNone, RegionCentre},
-      flit_width: 32,
-      tile_data_width: TileDataWidth,
-      region_data_width: RegionDataWidth,
-      rob_read_slots: 64,
-      rob_write_entries: 32,
-      targ_entries: 32,
-      targ_express_entries: 4,
-      tile_fifo_depth: 8,
-      stream_flows: StreamFlows,
-      stream_slots: StreamSlots
-  };
-
   localparam int unsigned Nodes = num_nodes(MeshCfg);
   localparam int unsigned NumAps = num_aps_total(MeshCfg);
   localparam int unsigned Tiles = num_tiles(MeshCfg);
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
-  localparam int unsigned SeqWidth = 3;
   localparam int unsigned CountWidth = 11;
   localparam int unsigned CycleWidth = 8;
 
@@ -89,24 +59,8 @@ module cld_mesh_formal
     return ep;
   endfunction
 
-  // Narrow payload; the destination stays at the low bits, where the router reads it
-  typedef struct packed {
-    logic mark;
-    logic [EndpointIndexWidth-1:0] src;
-    logic [SeqWidth-1:0] seq;
-    cld_endpoint_t dst;
-  } tag_t;
-
-  localparam int unsigned PayloadWidth = $bits(tag_t);
-
-  typedef struct packed {
-    logic valid;
-    cld_vc_t vc;
-    logic head;
-    logic tail;
-    cld_route_t route;
-    logic [PayloadWidth-1:0] payload;
-  } narrow_flit_t;
+  typedef mesh_tag_t tag_t;
+  typedef mesh_flit_t narrow_flit_t;
 
   narrow_flit_t [Nodes-1:0] local_in_flit;
   cld_credit_t [Nodes-1:0] local_in_credit;

@@ -2,7 +2,10 @@
 
 `make formal` calls `dv/formal/run.sh`, which runs from the repository root
 every proof and every harness simulation of `dv/formal/` and of each
-`dv/formal_*/` folder.
+`dv/formal_*/` folder. While you work on one folder, you can set
+`FORMAL_FOLDERS` to a space-separated list of folders (for example
+`dv/formal_mesh`) to run only those. The script then says so in its output,
+and such a run does not stand for `make formal`.
 
 ## Proofs
 
@@ -34,6 +37,18 @@ every proof and every harness simulation of `dv/formal/` and of each
 - Simulations share the pool of `FORMAL_JOBS` jobs with the proof tasks and
   are started after every proof task has been started. Each build uses one
   compile job.
+- A folder may list Verilator libraries in `libraries.txt`, one per line:
+  `<library top module> <file list>`. Before its simulations are built, each
+  library is built with `--lib-create`, named from the top with `_lib`
+  replaced by `_prot`, and its wrapper and archive are added to the sources
+  of every simulation of the folder. The mesh harness takes its routers from
+  such a library through the shell `dv/formal_mesh/lib/cld_router.sv`,
+  because Verilator writes the code of each of its sixteen router instances
+  out separately and the build took about eight minutes.
+- The simulations compile through `ccache` when it is installed, with the
+  cache in `CCACHE_DIR` (the Makefile keeps it in the build folder), so the
+  Verilator runtime is compiled once for the testbenches and simulations of
+  a run.
 - A run passes when it exits with status 0, one of its last five output
   lines contains the word `PASS`, and its log holds no `%Error`. Each run
   has `SIM_TIMEOUT` seconds (default 600).
@@ -43,5 +58,6 @@ every proof and every harness simulation of `dv/formal/` and of each
 ## Results
 
 The script prints one `[pass]` or `[FAIL]` line per task and per run, with
-its wall time, and ends with `N passed, M failed`. It exits non-zero when
+its wall time and processor time (user and system, of the job and its
+children), and ends with `N passed, M failed`. It exits non-zero when
 anything failed.
