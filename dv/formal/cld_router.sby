@@ -18,10 +18,7 @@ packet: read_slang -D FORMAL -D CHECK_INVARIANTS -D CHECK_CREDIT -D CHECK_FRAME 
 prep -top cld_router_formal
 flatten
 
-# Replace the routing tables by free constants, as if loaded before traffic
-select -set tables c:*u_route.table_q* c:*u_route.copy_q* %u t:*dff* %i
-delete @tables
-setundef -undriven -anyconst w:u_router.u_route.table_q w:u_router.u_route.copy_q
+script tables.ys
 async2sync
 opt -fast
 
@@ -38,3 +35,4 @@ dv/formal/cld_router_check_pkg.sv
 dv/formal/cld_vc_level.sv
 dv/formal/cld_grant_wait.sv
 dv/formal/cld_router_formal.sv
+dv/formal/tables.ys

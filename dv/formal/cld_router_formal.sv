@@ -777,6 +777,14 @@ module cld_router_formal
     end
   end
 
+  // Check the table layout that the proof script slices
+  localparam int unsigned EntryWidth = $bits(cld_table_entry_t);
+
+  if (EntryWidth != 12 || MaxNodes != 64 || NODE != 25 || NEXT_NODE != 26 || FAR_NODE != 0)
+  begin : gen_layout_check
+    $fatal(1, "cld_router_formal: tables.ys ties off entries for another table layout");
+  end
+
   // Keep the bus idle and aim heads at this node, its east neighbour and a far node.
   // The tables themselves are free constants, set by the proof script.
   always_comb begin
