@@ -72,93 +72,99 @@ the Verilator simulations that each folder lists in its ``sim.txt``, one per
 line as the top module, a file list named from the folder and any plusargs.
 Proof tasks and simulations share one pool of ``FORMAL_JOBS`` jobs, each on
 one core, and the simulations are started after every proof task has been
-started. They are compiled at ``-O1``, which builds the mesh harness much
-faster than the default ``-Os``. A simulation passes when it exits with
-status 0, prints ``PASS`` near its end and logs no ``%Error``.
+started. They are compiled at ``-O1`` through ``ccache`` when it is
+installed, so the Verilator runtime is compiled once per run. A folder can
+also list Verilator libraries in ``libraries.txt``, which are built before
+its simulations and linked into them. The mesh harness uses one for its
+routers (see below). A simulation passes when it exits with status 0, prints
+``PASS`` near its end and logs no ``%Error``.
 
-Each task and simulation is reported on one line with its wall time, and the
-script ends with a line such as ``5 passed, 0 failed in 420 s``. A task that
+Each task and simulation is reported on one line with its wall time and its
+processor time, and the script ends with a line such as
+``10 passed, 0 failed in 420 s``. A task that
 fails, errors, times out (``TASK_TIMEOUT``, 1200 s by default) or ends
 undecided counts as failed, and so does a missing tool, an empty proof folder
 or a simulation without ``PASS`` at its end.
 
 .. list-table:: Times of the formal jobs
    :header-rows: 1
+   :widths: 28 24 16 16 16
 
    * - Task or simulation
      - Engine and mode
-     - Result
-     - Solver time
-     - Wall time
+     - Before, wall
+     - After, processor
+     - After, wall
    * - ``formal/cld_router/credit``
-     - ``smtbmc yices``, k-induction
-     - full proof
-     - 231 s
-     - 276 s
+     - ``smtbmc yices``, k-induction, full proof
+     - 190 s
+     - 253 s
+     - 1,401 s
    * - ``formal/cld_router/packet``
      - ``abc bmc3``, depth 6
-     - bounded proof
-     - 461 s
-     - 483 s
+     - 457 s
+     - 343 s
+     - 2,477 s
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
-     - bounded proof
-     - 539 s
-     - 472 s
+     - 497 s
+     - 524 s
+     - 2,696 s
    * - ``formal_iface/cld_rob/order``
      - ``abc bmc3``, depth 9
-     - bounded proof
-     - 31 s
-     - 88 s
+     - 25 s
+     - 34 s
+     - not rerun
    * - ``formal_iface/cld_stream_rx/order``
      - ``abc bmc3``, depth 12
-     - bounded proof
-     - 52 s
-     - 94 s
+     - 50 s
+     - 65 s
+     - not rerun
    * - ``formal_iface/cld_stream_rx/reach``
      - ``smtbmc yices``, cover, depth 12
-     - every cover reached
-     - 14 s
-     - 30 s
-   * - ``cld_router_formal_tb``
+     - 16 s
+     - 16 s
+     - not rerun
+   * - ``formal/sim/cld_router_formal_tb``
      - Verilator
-     - pass
-     -
-     - 128 s
-   * - ``cld_rob_formal_tb``
+     - 72 s
+     - 124 s
+     - 1,219 s
+   * - ``formal_iface/sim/cld_rob_formal_tb``
      - Verilator
-     - pass
-     -
-     - 105 s
-   * - ``cld_stream_rx_formal_tb``
+     - 28 s
+     - not rerun
+     - not rerun
+   * - ``formal_iface/sim/cld_stream_rx_formal_tb``
      - Verilator
-     - pass
-     -
-     - 66 s
-   * - ``cld_mesh_formal_tb``
-     - Verilator
-     - pass
-     -
-     - 990 s
+     - 19 s
+     - not rerun
+     - not rerun
+   * - ``formal_mesh/sim/cld_mesh_formal_tb``
+     - Verilator, router library
+     - 501 s
+     - 200 s
+     - 1,777 s
 
-The rows of the two router tasks, the router harness simulation, the mesh
-proof and the mesh simulation come from a run after the stage-1 rework of
-the router. Those jobs were started by hand with the commands of
-``dv/formal/run.sh``, at most three at a time and without ``taskset``, on 8
-cores that carried a load of 7 to 14 from other work. The ``credit`` task
-took 83 s of solver time in that run before the front control invariant
-(below) was added, and 231 s with it. The other rows come from one earlier
-``make formal BUILD=build FORMAL_JOBS=2`` on two cores (``taskset -c 0,1``),
-which took 2,207 s as a whole. The machine carried a load of about 26 on
-its 8 cores at that time, so the two cores were shared and each of those
-wall times is two to four times what the same job takes on idle cores. A
-whole ``make formal`` has not been run since the rework. The solver time is
-the processor time that SymbiYosys reports. In an earlier ``.ci/run`` on two cores, with
-the simulations run one after another behind the proofs and before the
-stream receiver proof existed, the formal stage took 641 s, of which the
-router ``credit`` task took 51 s, ``packet`` 199 s, the mesh proof 266 s, the
-reorder buffer proof 23 s and the mesh simulation 259 s. The formal stage
-of the present set has not been timed in ``.ci/run`` on idle cores.
+The before column is the last ``.ci/run`` on two cores
+(``taskset -c 0,1``), in which ``make formal`` took 1,077 s as a whole.
+Since that run, only the two router tasks (table tie-off) and the mesh
+simulation (router library) have changed.
+
+The after columns come from ``dv/formal/run.sh`` with ``FORMAL_FOLDERS`` set
+to one folder at a time, on cores 0 to 2 of a machine that carried a load of
+13 to 28 on its 8 cores from other work. The jobs got about a fifth of a core
+each, so the wall times are several times what the same jobs take on idle
+cores, and the processor times are raised by the shared caches as well. In
+that run the time-out of 1,200 s was lifted for the ``packet`` and mesh
+tasks, and the ``credit`` task, which reached it after its base case had
+passed, was run again with the same ``sby`` command and no time-out. The
+processor times of the reorder buffer and stream receiver proofs, whose files
+did not change, are those that SymbiYosys reported under the same load. The
+processor time of a simulation includes its build, the router library of the
+mesh harness and the Verilator runtime compiled into an empty ``ccache``. A
+whole ``make formal`` on two idle cores has not been run since these changes,
+so the time of the stage after them is not measured.
 
 One router
 ----------
@@ -203,6 +209,14 @@ which has the same effect as assumptions on those inputs.
        proof script replaces the table registers by free constants, and the
        configuration bus stays idle. The escape patience is free in every
        cycle.
+   * - Unused entries
+     - The entries of every node other than 0, 25 and 26, in the own table
+       and in the four copies, are tied to zero by the proof script
+       (``dv/formal/tables.ys``). No head names those nodes, so no such entry
+       is read, and the tie-off removes most of every table read from the
+       proof. The script slices the tables for 64 entries of 12 bits, and the
+       harness stops at elaboration if the entry type, the table size or the
+       three nodes change.
    * - Routes
      - A head from a neighbour carries the route that the upstream lookahead
        reads from its copy of this router's table for the head's destination.
@@ -305,7 +319,11 @@ Proof tasks
 
 Both tasks and the harness simulation passed on the router with the
 stage-1 rework, and their times are in the table at the top of this
-document.
+document. Both tasks passed again after the unused table entries were tied
+to zero. Tying them to zero shrinks the model of the
+``packet`` task that ``abc bmc3`` unrolls from 10,280 registers and 197,924
+AND gates to 6,620 registers and 118,508 AND gates, and each step from
+65,000 to 42,000 solver variables.
 
 The credit proof is inductive with these invariants. Both tasks assert them
 beside the properties, so the bounded task also checks them from reset:
@@ -428,7 +446,10 @@ rework. ``credit_not_decremented`` now re-points to the delayed credit
 charge of ``cld_vc_alloc``, so its counterexample in ``packet`` comes one
 step later than before. ``dv/formal/faults/run.sh`` runs only the
 ``credit_not_decremented`` row against ``packet``, and the other rows were
-run by hand with the same commands.
+run by hand with the same commands. These rows were taken before the unused
+table entries were tied to zero, and they have not been run again since.
+The tie-off removes only entries that no head reads, but the results and
+the steps at which the faults are caught have not been confirmed on it.
 
 Reading the design
 ~~~~~~~~~~~~~~~~~~
@@ -584,10 +605,13 @@ The run took 5.5 minutes of processor time, of which the Yosys front end,
 which elaborates and folds the eight routers, took about 5 minutes and the
 solver 25 seconds. It was measured by running ``sby`` on the file as the
 formal runner does, on a shared machine with a load of about 24 on 8 cores,
-where it took 12.5 minutes of wall time. The Verilator build of the mesh
-harness took 22 minutes of wall time there with one build job and 8.3
-minutes with two, almost all in the C++ compiler, and the 20,000-cycle run
-took 56 seconds.
+where it took 12.5 minutes of wall time. Of that front end, 224 seconds of
+processor time are spent in the read script (elaboration, ``prep`` and the
+table preset), most of it in ``opt_clean`` and ``opt_expr`` on the flat
+netlist of eight routers. In the run of the table of formal jobs, ``abc
+bmc3`` finished all six steps in 7 seconds, and nearly all of the 524
+seconds of processor time went to the three Yosys steps before it (read
+script, SymbiYosys preparation and AIG export).
 
 Steps are counted from 0, the reset step, so depth 6 checks steps 0 to 5,
 and that reaches the first hop only. A head sent in step 1 is on the first
@@ -611,6 +635,17 @@ alternating the tables, with every sink ready in about three episodes of
 four. The same vectors are checked by the concurrent assertions of
 ``cld_mesh_formal_sva``, bound into the harness, and the routers' own
 assertions run too.
+
+The simulation takes its routers from a Verilator library
+(``cld_router_mesh_lib``), built once per run with the mesh configuration
+and the harness flit of ``cld_mesh_formal_pkg``. Built from the sources,
+Verilator writes out the code of each of the sixteen router instances
+separately (112 MB of C++), which made the build and run take 501 s
+on one core. The library holds one copy of the router (7 MB), the harness
+itself takes 13 MB, and the shell
+``dv/formal_mesh/lib/cld_router.sv`` stops at elaboration if the
+configuration or the flit type differs from the library build. The proof
+reads the router sources directly and is not affected.
 
 Not covered
 ~~~~~~~~~~~

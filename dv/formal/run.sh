@@ -66,7 +66,7 @@ run_task() {
 
 # Build one library of a folder and add its wrapper and archive to the sources of a simulation
 # The mesh harness takes its routers from a library, because Verilator writes the code of every
-# router instance out separately and the build would take eight minutes.
+# router instance out separately and the build would take more than seven minutes.
 build_library() {
   local folder=$1 library=$2 file_list=$3 library_dir=$4 log=$5
   local prot=${library%_lib}_prot

@@ -44,7 +44,7 @@ and such a run does not stand for `make formal`.
   of every simulation of the folder. The mesh harness takes its routers from
   such a library through the shell `dv/formal_mesh/lib/cld_router.sv`,
   because Verilator writes the code of each of its sixteen router instances
-  out separately and the build took about eight minutes.
+  out separately and the build took more than seven minutes.
 - The simulations compile through `ccache` when it is installed, with the
   cache in `CCACHE_DIR` (the Makefile keeps it in the build folder), so the
   Verilator runtime is compiled once for the testbenches and simulations of
