@@ -605,22 +605,9 @@ module cld_mesh_harness
   // ---------------------------------------------------------------------------
   // Configuration bus
 
-  task automatic cfg_access(input int node, input int offset, input bit write,
-                            input logic [31:0] wdata, output logic [31:0] rdata);
-    @(posedge clk);
-    cfg_req.valid  <= 1'b1;
-    cfg_req.write  <= write;
-    cfg_req.node   <= cld_node_t'(node);
-    cfg_req.offset <= CfgOffsetWidth'(offset);
-    cfg_req.wdata  <= wdata;
-    @(posedge clk);
-    cfg_req.valid <= 1'b0;
-    cfg_req.write <= 1'b0;
-    cfg_req.wdata <= '0;
-
-    // Expect an answer from the owner alone, one cycle after the request
-    @(posedge clk);
-    rdata = cfg_rsp[node].rdata;
+  // Check the answers in the cycle after a request reached the routers
+  function automatic void check_answer(input int node, input int offset, input bit write,
+                                       input logic [31:0] expected);
     for (int n = 0; n < Nodes; n++) begin
       if (n == node && (!cfg_rsp[n].ack || cfg_rsp[n].err)) begin
         fail($sformatf(
@@ -635,40 +622,71 @@ module cld_mesh_harness
         fail($sformatf("node %0d answered an access to node %0d", n, node));
       end
     end
+    if (write) return;
+    if (cfg_rsp[node].rdata != expected) begin
+      fail($sformatf(
+           "router %0d entry %0d reads 0x%03x, expected 0x%03x",
+           node,
+           offset / 4,
+           cfg_rsp[node].rdata,
+           expected
+           ));
+    end
+    if (dest_valid[node][offset/4] != expected[0]) begin
+      fail($sformatf(
+           "router %0d exports request valid %0d for node %0d, expected %0d",
+           node,
+           dest_valid[node][offset/4],
+           offset / 4,
+           expected[0]
+           ));
+    end
+  endfunction
+
+  // Write or read every table entry, one access per cycle. The answer to a
+  // request is checked two edges after the edge that drove it, so three
+  // accesses are in flight at once.
+  task automatic table_sweep(input bit write);
+    int node_list[$];
+    int dest_list[$];
+    int total;
+    for (int n = 0; n < Nodes; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int d = 0; d < Nodes; d++) begin
+        node_list.push_back(n);
+        dest_list.push_back(d);
+      end
+    end
+    total = node_list.size();
+
+    for (int i = 0; i < total + 2; i++) begin
+      @(posedge clk);
+      if (i >= 2) begin
+        int node = node_list[i-2];
+        int dest = dest_list[i-2];
+        check_answer(node, 4 * dest, write, 32'(cld_model_table_entry(node, dest)));
+      end
+      if (i < total) begin
+        cfg_req.valid  <= 1'b1;
+        cfg_req.write  <= write;
+        cfg_req.node   <= cld_node_t'(node_list[i]);
+        cfg_req.offset <= CfgOffsetWidth'(4 * dest_list[i]);
+        cfg_req.wdata  <= write ? 32'(cld_model_table_entry(node_list[i], dest_list[i])) : '0;
+      end else begin
+        cfg_req.valid <= 1'b0;
+        cfg_req.write <= 1'b0;
+        cfg_req.wdata <= '0;
+      end
+    end
   endtask
 
   task automatic load_tables();
-    logic [31:0] rdata;
-    int entry;
     $display("%s: loading tables into %0d routers", test_name, Tiles);
-    for (int n = 0; n < Nodes; n++) begin
-      if (!node_live(CFG, n)) continue;
-      for (int d = 0; d < Nodes; d++) begin
-        cfg_access(n, 4 * d, 1'b1, 32'(cld_model_table_entry(n, d)), rdata);
-      end
-    end
+    table_sweep(1'b1);
 
     // Read every entry back and compare the exported valid bits
     $display("%s: reading tables back", test_name);
-    for (int n = 0; n < Nodes; n++) begin
-      if (!node_live(CFG, n)) continue;
-      for (int d = 0; d < Nodes; d++) begin
-        entry = cld_model_table_entry(n, d);
-        cfg_access(n, 4 * d, 1'b0, '0, rdata);
-        if (rdata != 32'(entry)) begin
-          fail($sformatf("router %0d entry %0d reads 0x%03x, expected 0x%03x", n, d, rdata, entry));
-        end
-        if (dest_valid[n][d] != entry[0]) begin
-          fail($sformatf(
-               "router %0d exports request valid %0d for node %0d, expected %0d",
-               n,
-               dest_valid[n][d],
-               d,
-               entry[0]
-               ));
-        end
-      end
-    end
+    table_sweep(1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
