@@ -706,26 +706,105 @@ module cld_mesh_harness
     end
   endtask
 
-  // One single-flit packet at a time
-  task automatic send_alone(input int src, input int dst, input int cls, input int kind);
-    void'(new_packet(src, dst, cls, kind, 1));
-    wait_delivered(200);
-    repeat (2) @(posedge clk);
+  // Routers that a packet bound for a node can reach from its source through
+  // the adaptive masks and escape ports
+  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node);
+    logic [MaxNodes-1:0] reached = '0;
+    int frontier[$];
+    reached[src_node] = 1'b1;
+    frontier.push_back(src_node);
+    while (frontier.size() > 0) begin
+      int node = frontier.pop_front();
+      int ports;
+      int escape_port;
+      if (node == dst_node) continue;
+      ports = cld_model_adaptive_mask(node, dst_node);
+      escape_port = cld_model_escape_port(node, dst_node);
+      if (escape_port >= 0 && escape_port < NumDirs) ports |= 1 << escape_port;
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        int next_node = cld_model_neighbour(node, dir);
+        if (!ports[dir] || next_node < 0 || reached[next_node]) continue;
+        reached[next_node] = 1'b1;
+        frontier.push_back(next_node);
+      end
+    end
+    return reached;
+  endfunction
+
+  // Single-flit routes waiting for send_routes
+  int route_src [$];
+  int route_dst [$];
+  int route_kind[$];
+
+  // Send the listed routes at zero load, in list order. Routes whose router
+  // sets are disjoint share no router, link or buffer, so they are sent
+  // together and each one still meets an empty network.
+  task automatic send_routes();
+    int total = route_src.size();
+    int sent = 0;
+    int batches = 0;
+    int next_report = 500;
+    logic [MaxNodes-1:0] routers[$];
+    foreach (route_src[i]) begin
+      routers.push_back(route_routers(endpoint_node[route_src[i]], endpoint_node[route_dst[i]]));
+    end
+
+    while (route_src.size() > 0 && errors < 20) begin
+      logic [MaxNodes-1:0] busy = '0;
+      int left_src[$];
+      int left_dst[$];
+      int left_kind[$];
+      logic [MaxNodes-1:0] left_routers[$];
+
+      // Take every route that meets none of the routes taken before it
+      foreach (route_src[i]) begin
+        if ((routers[i] & busy) == '0) begin
+          busy |= routers[i];
+          void'(new_packet(
+              route_src[i], route_dst[i], is_tile(route_src[i]) ? 0 : 1, route_kind[i], 1
+          ));
+          sent++;
+        end else begin
+          left_src.push_back(route_src[i]);
+          left_dst.push_back(route_dst[i]);
+          left_kind.push_back(route_kind[i]);
+          left_routers.push_back(routers[i]);
+        end
+      end
+      route_src = left_src;
+      route_dst = left_dst;
+      route_kind = left_kind;
+      routers = left_routers;
+      batches++;
+
+      // Let the network empty before the next batch
+      wait_delivered(200);
+      repeat (2) @(posedge clk);
+      if (sent >= next_report) begin
+        $display("%s: %0d of %0d routes done in %0d batches", test_name, sent, total, batches);
+        next_report += 500;
+      end
+    end
+    route_src.delete();
+    route_dst.delete();
+    route_kind.delete();
+    $display("%s: %0d routes sent in %0d batches", test_name, sent, batches);
   endtask
 
   task automatic run_zero_load();
     int kind = tables == "escape" ? KindEscape : KindAdaptive;
-    int sent = 0;
     if (test_name == "zero_load_express") kind = KindExpress;
-    for (int src = 0; src < Endpoints && errors < 20; src++) begin
+    for (int src = 0; src < Endpoints; src++) begin
       for (int dst = 0; dst < Endpoints; dst++) begin
         if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
-        send_alone(src, dst, is_tile(src) ? 0 : 1, kind);
-        sent++;
+        route_src.push_back(src);
+        route_dst.push_back(dst);
+        route_kind.push_back(kind);
       end
-      if (src % 8 == 7) $display("%s: %0d routes done", test_name, sent);
     end
-    $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, sent, worst_margin);
+    send_routes();
+    $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, packets.size(),
+             worst_margin);
   endtask
 
   // Routes whose straight line crosses a region
@@ -753,10 +832,15 @@ module cld_mesh_harness
         end
         if (!crosses) continue;
         found++;
-        send_alone(src, dst, is_tile(src) ? 0 : 1, KindAdaptive);
-        send_alone(src, dst, is_tile(src) ? 0 : 1, KindEscape);
+        route_src.push_back(src);
+        route_dst.push_back(dst);
+        route_kind.push_back(KindAdaptive);
+        route_src.push_back(src);
+        route_dst.push_back(dst);
+        route_kind.push_back(KindEscape);
       end
     end
+    send_routes();
     if (found == 0) fail("no route in this configuration crosses a region");
     $display("%s: %0d routes around regions, worst margin to 3h+4 is %0d cycles", test_name, found,
              worst_margin);
