@@ -706,26 +706,36 @@ module cld_mesh_harness
     end
   endtask
 
-  // Routers that a packet bound for a node can reach from its source through
-  // the adaptive masks and escape ports
-  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node);
+  // Routers that a packet of this kind can reach on its way to a node. An
+  // adaptive head in an empty network always finds a port of a non-empty
+  // mask, so it leaves the mask only where the mask is empty, and from then
+  // on it follows escape ports. Escape and express packets follow escape
+  // ports only.
+  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node, int kind);
     logic [MaxNodes-1:0] reached = '0;
     int frontier[$];
+    bit on_escape[$];
     reached[src_node] = 1'b1;
     frontier.push_back(src_node);
+    on_escape.push_back(kind != KindAdaptive);
     while (frontier.size() > 0) begin
       int node = frontier.pop_front();
-      int ports;
+      bit escape = on_escape.pop_front();
+      int ports = 0;
       int escape_port;
       if (node == dst_node) continue;
-      ports = cld_model_adaptive_mask(node, dst_node);
-      escape_port = cld_model_escape_port(node, dst_node);
-      if (escape_port >= 0 && escape_port < NumDirs) ports |= 1 << escape_port;
+      if (!escape) ports = cld_model_adaptive_mask(node, dst_node);
+      if (ports == 0) begin
+        escape = 1'b1;
+        escape_port = cld_model_escape_port(node, dst_node);
+        if (escape_port >= 0 && escape_port < NumDirs) ports = 1 << escape_port;
+      end
       for (int dir = 0; dir < NumDirs; dir++) begin
         int next_node = cld_model_neighbour(node, dir);
         if (!ports[dir] || next_node < 0 || reached[next_node]) continue;
         reached[next_node] = 1'b1;
         frontier.push_back(next_node);
+        on_escape.push_back(escape);
       end
     end
     return reached;
@@ -736,59 +746,96 @@ module cld_mesh_harness
   int route_dst [$];
   int route_kind[$];
 
-  // Send the listed routes at zero load, in list order. Routes whose router
-  // sets are disjoint share no router, link or buffer, so they are sent
-  // together and each one still meets an empty network.
+  // Send the listed routes at zero load. A route starts, in list order, once
+  // none of the routers it can reach is in use by another route. Its routers
+  // are in use from then until two cycles after its packet arrives, as in a
+  // sweep of one packet at a time. Routes that share no router share no
+  // link, buffer or credit, so each packet still crosses an empty part of
+  // the network.
   task automatic send_routes();
+    localparam int Gap = 2;
+    localparam int Limit = 200;
     int total = route_src.size();
     int sent = 0;
-    int batches = 0;
     int next_report = 500;
+    longint step = 0;
+    logic [MaxNodes-1:0] busy = '0;
     logic [MaxNodes-1:0] routers[$];
+    int waiting[$];
+    cld_packet flight[$];
+    int flight_route[$];
+    longint flight_start[$];
+    longint flight_end[$];
+    bit released = 1'b1;
+
     foreach (route_src[i]) begin
-      routers.push_back(route_routers(endpoint_node[route_src[i]], endpoint_node[route_dst[i]]));
+      int src_node = endpoint_node[route_src[i]];
+      int dst_node = endpoint_node[route_dst[i]];
+      routers.push_back(route_routers(src_node, dst_node, route_kind[i]));
+      waiting.push_back(i);
     end
 
-    while (route_src.size() > 0 && errors < 20) begin
-      logic [MaxNodes-1:0] busy = '0;
-      int left_src[$];
-      int left_dst[$];
-      int left_kind[$];
-      logic [MaxNodes-1:0] left_routers[$];
+    while ((waiting.size() > 0 || flight.size() > 0) && errors < 20) begin
 
-      // Take every route that meets none of the routes taken before it
-      foreach (route_src[i]) begin
-        if ((routers[i] & busy) == '0) begin
-          busy |= routers[i];
-          void'(new_packet(
-              route_src[i], route_dst[i], is_tile(route_src[i]) ? 0 : 1, route_kind[i], 1
-          ));
-          sent++;
-        end else begin
-          left_src.push_back(route_src[i]);
-          left_dst.push_back(route_dst[i]);
-          left_kind.push_back(route_kind[i]);
-          left_routers.push_back(routers[i]);
+      // Free the routers of finished routes
+      for (int f = 0; f < flight.size(); f++) begin
+        if (flight_end[f] < 0 && flight[f].delivered) flight_end[f] = step + Gap;
+        if (flight_end[f] < 0 && step - flight_start[f] > Limit) begin
+          fail($sformatf(
+               "packet %0d from endpoint %0d to %0d still outstanding after %0d cycles",
+               flight[f].id,
+               flight[f].src,
+               flight[f].dst,
+               Limit
+               ));
+          if (errors <= 3) report_outstanding();
+          flight_end[f] = step;
+        end
+        if (flight_end[f] >= 0 && flight_end[f] <= step) begin
+          busy &= ~routers[flight_route[f]];
+          flight.delete(f);
+          flight_route.delete(f);
+          flight_start.delete(f);
+          flight_end.delete(f);
+          released = 1'b1;
+          f--;
         end
       end
-      route_src = left_src;
-      route_dst = left_dst;
-      route_kind = left_kind;
-      routers = left_routers;
-      batches++;
 
-      // Let the network empty before the next batch
-      wait_delivered(200);
-      repeat (2) @(posedge clk);
+      // Start every waiting route whose routers are free
+      if (released) begin
+        int still_waiting[$];
+        foreach (waiting[w]) begin
+          int r = waiting[w];
+          if ((routers[r] & busy) == '0) begin
+            cld_packet packet;
+            busy |= routers[r];
+            packet = new_packet(route_src[r], route_dst[r], is_tile(route_src[r]) ? 0 : 1,
+                                route_kind[r], 1);
+            flight.push_back(packet);
+            flight_route.push_back(r);
+            flight_start.push_back(step);
+            flight_end.push_back(-1);
+            sent++;
+          end else begin
+            still_waiting.push_back(r);
+          end
+        end
+        waiting  = still_waiting;
+        released = 1'b0;
+      end
+
       if (sent >= next_report) begin
-        $display("%s: %0d of %0d routes done in %0d batches", test_name, sent, total, batches);
+        $display("%s: %0d of %0d routes started", test_name, sent, total);
         next_report += 500;
       end
+      @(posedge clk);
+      step++;
     end
     route_src.delete();
     route_dst.delete();
     route_kind.delete();
-    $display("%s: %0d routes sent in %0d batches", test_name, sent, batches);
+    $display("%s: %0d routes sent in %0d cycles", test_name, sent, step);
   endtask
 
   task automatic run_zero_load();
