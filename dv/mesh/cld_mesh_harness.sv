@@ -650,12 +650,12 @@ module cld_mesh_harness
     int node_list[$];
     int dest_list[$];
     int total;
-    for (int n = 0; n < Nodes; n++) begin
-      if (!node_live(CFG, n)) continue;
-      for (int d = 0; d < Nodes; d++) begin
-        node_list.push_back(n);
-        dest_list.push_back(d);
-      end
+
+    // Walk the entries in one loop, which Verilator does not unroll
+    for (int index = 0; index < Nodes * Nodes; index++) begin
+      if (!node_live(CFG, index / Nodes)) continue;
+      node_list.push_back(index / Nodes);
+      dest_list.push_back(index % Nodes);
     end
     total = node_list.size();
 
@@ -841,13 +841,15 @@ module cld_mesh_harness
   task automatic run_zero_load();
     int kind = tables == "escape" ? KindEscape : KindAdaptive;
     if (test_name == "zero_load_express") kind = KindExpress;
-    for (int src = 0; src < Endpoints; src++) begin
-      for (int dst = 0; dst < Endpoints; dst++) begin
-        if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
-        route_src.push_back(src);
-        route_dst.push_back(dst);
-        route_kind.push_back(kind);
-      end
+
+    // Walk the endpoint pairs in one loop, which Verilator does not unroll
+    for (int pair = 0; pair < Endpoints * Endpoints; pair++) begin
+      int src = pair / Endpoints;
+      int dst = pair % Endpoints;
+      if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
+      route_src.push_back(src);
+      route_dst.push_back(dst);
+      route_kind.push_back(kind);
     end
     send_routes();
     $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, packets.size(),
@@ -857,35 +859,35 @@ module cld_mesh_harness
   // Routes whose straight line crosses a region
   task automatic run_around_region();
     int found = 0;
-    for (int src = 0; src < Endpoints; src++) begin
-      for (int dst = 0; dst < Endpoints; dst++) begin
-        int sn = endpoint_node[src];
-        int dn = endpoint_node[dst];
-        int x = node_x(CFG, sn);
-        bit crosses = 1'b0;
-        if (src == dst || x != node_x(CFG, dn) || (!is_tile(src) && !is_tile(dst))) continue;
-        for (int y = 0; y < int'(CFG.mesh_y); y++) begin
-          if (y > node_y(
-                  CFG, sn
-              ) && y < node_y(
-                  CFG, dn
-              ) || y < node_y(
-                  CFG, sn
-              ) && y > node_y(
-                  CFG, dn
-              )) begin
-            if (region_at(CFG, x, y) >= 0) crosses = 1'b1;
-          end
+    for (int pair = 0; pair < Endpoints * Endpoints; pair++) begin
+      int src = pair / Endpoints;
+      int dst = pair % Endpoints;
+      int sn = endpoint_node[src];
+      int dn = endpoint_node[dst];
+      int x = node_x(CFG, sn);
+      bit crosses = 1'b0;
+      if (src == dst || x != node_x(CFG, dn) || (!is_tile(src) && !is_tile(dst))) continue;
+      for (int y = 0; y < int'(CFG.mesh_y); y++) begin
+        if (y > node_y(
+                CFG, sn
+            ) && y < node_y(
+                CFG, dn
+            ) || y < node_y(
+                CFG, sn
+            ) && y > node_y(
+                CFG, dn
+            )) begin
+          if (region_at(CFG, x, y) >= 0) crosses = 1'b1;
         end
-        if (!crosses) continue;
-        found++;
-        route_src.push_back(src);
-        route_dst.push_back(dst);
-        route_kind.push_back(KindAdaptive);
-        route_src.push_back(src);
-        route_dst.push_back(dst);
-        route_kind.push_back(KindEscape);
       end
+      if (!crosses) continue;
+      found++;
+      route_src.push_back(src);
+      route_dst.push_back(dst);
+      route_kind.push_back(KindAdaptive);
+      route_src.push_back(src);
+      route_dst.push_back(dst);
+      route_kind.push_back(KindEscape);
     end
     send_routes();
     if (found == 0) fail("no route in this configuration crosses a region");
