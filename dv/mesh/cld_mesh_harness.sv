@@ -605,22 +605,9 @@ module cld_mesh_harness
   // ---------------------------------------------------------------------------
   // Configuration bus
 
-  task automatic cfg_access(input int node, input int offset, input bit write,
-                            input logic [31:0] wdata, output logic [31:0] rdata);
-    @(posedge clk);
-    cfg_req.valid  <= 1'b1;
-    cfg_req.write  <= write;
-    cfg_req.node   <= cld_node_t'(node);
-    cfg_req.offset <= CfgOffsetWidth'(offset);
-    cfg_req.wdata  <= wdata;
-    @(posedge clk);
-    cfg_req.valid <= 1'b0;
-    cfg_req.write <= 1'b0;
-    cfg_req.wdata <= '0;
-
-    // Expect an answer from the owner alone, one cycle after the request
-    @(posedge clk);
-    rdata = cfg_rsp[node].rdata;
+  // Check the answers in the cycle after a request reached the routers
+  function automatic void check_answer(input int node, input int offset, input bit write,
+                                       input logic [31:0] expected);
     for (int n = 0; n < Nodes; n++) begin
       if (n == node && (!cfg_rsp[n].ack || cfg_rsp[n].err)) begin
         fail($sformatf(
@@ -635,40 +622,71 @@ module cld_mesh_harness
         fail($sformatf("node %0d answered an access to node %0d", n, node));
       end
     end
+    if (write) return;
+    if (cfg_rsp[node].rdata != expected) begin
+      fail($sformatf(
+           "router %0d entry %0d reads 0x%03x, expected 0x%03x",
+           node,
+           offset / 4,
+           cfg_rsp[node].rdata,
+           expected
+           ));
+    end
+    if (dest_valid[node][offset/4] != expected[0]) begin
+      fail($sformatf(
+           "router %0d exports request valid %0d for node %0d, expected %0d",
+           node,
+           dest_valid[node][offset/4],
+           offset / 4,
+           expected[0]
+           ));
+    end
+  endfunction
+
+  // Write or read every table entry, one access per cycle. The answer to a
+  // request is checked two edges after the edge that drove it, so three
+  // accesses are in flight at once.
+  task automatic table_sweep(input bit write);
+    int node_list[$];
+    int dest_list[$];
+    int total;
+
+    // Walk the entries in one loop, which Verilator does not unroll
+    for (int index = 0; index < Nodes * Nodes; index++) begin
+      if (!node_live(CFG, index / Nodes)) continue;
+      node_list.push_back(index / Nodes);
+      dest_list.push_back(index % Nodes);
+    end
+    total = node_list.size();
+
+    for (int i = 0; i < total + 2; i++) begin
+      @(posedge clk);
+      if (i >= 2) begin
+        int node = node_list[i-2];
+        int dest = dest_list[i-2];
+        check_answer(node, 4 * dest, write, 32'(cld_model_table_entry(node, dest)));
+      end
+      if (i < total) begin
+        cfg_req.valid  <= 1'b1;
+        cfg_req.write  <= write;
+        cfg_req.node   <= cld_node_t'(node_list[i]);
+        cfg_req.offset <= CfgOffsetWidth'(4 * dest_list[i]);
+        cfg_req.wdata  <= write ? 32'(cld_model_table_entry(node_list[i], dest_list[i])) : '0;
+      end else begin
+        cfg_req.valid <= 1'b0;
+        cfg_req.write <= 1'b0;
+        cfg_req.wdata <= '0;
+      end
+    end
   endtask
 
   task automatic load_tables();
-    logic [31:0] rdata;
-    int entry;
     $display("%s: loading tables into %0d routers", test_name, Tiles);
-    for (int n = 0; n < Nodes; n++) begin
-      if (!node_live(CFG, n)) continue;
-      for (int d = 0; d < Nodes; d++) begin
-        cfg_access(n, 4 * d, 1'b1, 32'(cld_model_table_entry(n, d)), rdata);
-      end
-    end
+    table_sweep(1'b1);
 
     // Read every entry back and compare the exported valid bits
     $display("%s: reading tables back", test_name);
-    for (int n = 0; n < Nodes; n++) begin
-      if (!node_live(CFG, n)) continue;
-      for (int d = 0; d < Nodes; d++) begin
-        entry = cld_model_table_entry(n, d);
-        cfg_access(n, 4 * d, 1'b0, '0, rdata);
-        if (rdata != 32'(entry)) begin
-          fail($sformatf("router %0d entry %0d reads 0x%03x, expected 0x%03x", n, d, rdata, entry));
-        end
-        if (dest_valid[n][d] != entry[0]) begin
-          fail($sformatf(
-               "router %0d exports request valid %0d for node %0d, expected %0d",
-               n,
-               dest_valid[n][d],
-               d,
-               entry[0]
-               ));
-        end
-      end
-    end
+    table_sweep(1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -688,57 +706,190 @@ module cld_mesh_harness
     end
   endtask
 
-  // One single-flit packet at a time
-  task automatic send_alone(input int src, input int dst, input int cls, input int kind);
-    void'(new_packet(src, dst, cls, kind, 1));
-    wait_delivered(200);
-    repeat (2) @(posedge clk);
+  // Routers that a packet of this kind can reach on its way to a node. An
+  // adaptive head in an empty network always finds a port of a non-empty
+  // mask, so it leaves the mask only where the mask is empty, and from then
+  // on it follows escape ports. Escape and express packets follow escape
+  // ports only.
+  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node, int kind);
+    logic [MaxNodes-1:0] reached = '0;
+    int frontier[$];
+    bit on_escape[$];
+    reached[src_node] = 1'b1;
+    frontier.push_back(src_node);
+    on_escape.push_back(kind != KindAdaptive);
+    while (frontier.size() > 0) begin
+      int node = frontier.pop_front();
+      bit escape = on_escape.pop_front();
+      int ports = 0;
+      int escape_port;
+      if (node == dst_node) continue;
+      if (!escape) ports = cld_model_adaptive_mask(node, dst_node);
+      if (ports == 0) begin
+        escape = 1'b1;
+        escape_port = cld_model_escape_port(node, dst_node);
+        if (escape_port >= 0 && escape_port < NumDirs) ports = 1 << escape_port;
+      end
+      for (int dir = 0; dir < NumDirs; dir++) begin
+        int next_node = cld_model_neighbour(node, dir);
+        if (!ports[dir] || next_node < 0 || reached[next_node]) continue;
+        reached[next_node] = 1'b1;
+        frontier.push_back(next_node);
+        on_escape.push_back(escape);
+      end
+    end
+    return reached;
+  endfunction
+
+  // Single-flit routes waiting for send_routes
+  int route_src [$];
+  int route_dst [$];
+  int route_kind[$];
+
+  // Send the listed routes at zero load. A route starts, in list order, once
+  // none of the routers it can reach is in use by another route. Its routers
+  // are in use from then until two cycles after its packet arrives, as in a
+  // sweep of one packet at a time. Routes that share no router share no
+  // link, buffer or credit, so each packet still crosses an empty part of
+  // the network.
+  task automatic send_routes();
+    localparam int Gap = 2;
+    localparam int Limit = 200;
+    int total = route_src.size();
+    int sent = 0;
+    int next_report = 500;
+    longint step = 0;
+    logic [MaxNodes-1:0] busy = '0;
+    logic [MaxNodes-1:0] routers[$];
+    int waiting[$];
+    cld_packet flight[$];
+    int flight_route[$];
+    longint flight_start[$];
+    longint flight_end[$];
+    bit released = 1'b1;
+
+    foreach (route_src[i]) begin
+      int src_node = endpoint_node[route_src[i]];
+      int dst_node = endpoint_node[route_dst[i]];
+      routers.push_back(route_routers(src_node, dst_node, route_kind[i]));
+      waiting.push_back(i);
+    end
+
+    while ((waiting.size() > 0 || flight.size() > 0) && errors < 20) begin
+
+      // Free the routers of finished routes
+      for (int f = 0; f < flight.size(); f++) begin
+        if (flight_end[f] < 0 && flight[f].delivered) flight_end[f] = step + Gap;
+        if (flight_end[f] < 0 && step - flight_start[f] > Limit) begin
+          fail($sformatf(
+               "packet %0d from endpoint %0d to %0d still outstanding after %0d cycles",
+               flight[f].id,
+               flight[f].src,
+               flight[f].dst,
+               Limit
+               ));
+          if (errors <= 3) report_outstanding();
+          flight_end[f] = step;
+        end
+        if (flight_end[f] >= 0 && flight_end[f] <= step) begin
+          busy &= ~routers[flight_route[f]];
+          flight.delete(f);
+          flight_route.delete(f);
+          flight_start.delete(f);
+          flight_end.delete(f);
+          released = 1'b1;
+          f--;
+        end
+      end
+
+      // Start every waiting route whose routers are free
+      if (released) begin
+        int still_waiting[$];
+        foreach (waiting[w]) begin
+          int r = waiting[w];
+          if ((routers[r] & busy) == '0) begin
+            cld_packet packet;
+            busy |= routers[r];
+            packet = new_packet(route_src[r], route_dst[r], is_tile(route_src[r]) ? 0 : 1,
+                                route_kind[r], 1);
+            flight.push_back(packet);
+            flight_route.push_back(r);
+            flight_start.push_back(step);
+            flight_end.push_back(-1);
+            sent++;
+          end else begin
+            still_waiting.push_back(r);
+          end
+        end
+        waiting  = still_waiting;
+        released = 1'b0;
+      end
+
+      if (sent >= next_report) begin
+        $display("%s: %0d of %0d routes started", test_name, sent, total);
+        next_report += 500;
+      end
+      @(posedge clk);
+      step++;
+    end
+    route_src.delete();
+    route_dst.delete();
+    route_kind.delete();
+    $display("%s: %0d routes sent in %0d cycles", test_name, sent, step);
   endtask
 
   task automatic run_zero_load();
     int kind = tables == "escape" ? KindEscape : KindAdaptive;
-    int sent = 0;
     if (test_name == "zero_load_express") kind = KindExpress;
-    for (int src = 0; src < Endpoints && errors < 20; src++) begin
-      for (int dst = 0; dst < Endpoints; dst++) begin
-        if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
-        send_alone(src, dst, is_tile(src) ? 0 : 1, kind);
-        sent++;
-      end
-      if (src % 8 == 7) $display("%s: %0d routes done", test_name, sent);
+
+    // Walk the endpoint pairs in one loop, which Verilator does not unroll
+    for (int pair = 0; pair < Endpoints * Endpoints; pair++) begin
+      int src = pair / Endpoints;
+      int dst = pair % Endpoints;
+      if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
+      route_src.push_back(src);
+      route_dst.push_back(dst);
+      route_kind.push_back(kind);
     end
-    $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, sent, worst_margin);
+    send_routes();
+    $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, packets.size(),
+             worst_margin);
   endtask
 
   // Routes whose straight line crosses a region
   task automatic run_around_region();
     int found = 0;
-    for (int src = 0; src < Endpoints; src++) begin
-      for (int dst = 0; dst < Endpoints; dst++) begin
-        int sn = endpoint_node[src];
-        int dn = endpoint_node[dst];
-        int x = node_x(CFG, sn);
-        bit crosses = 1'b0;
-        if (src == dst || x != node_x(CFG, dn) || (!is_tile(src) && !is_tile(dst))) continue;
-        for (int y = 0; y < int'(CFG.mesh_y); y++) begin
-          if (y > node_y(
-                  CFG, sn
-              ) && y < node_y(
-                  CFG, dn
-              ) || y < node_y(
-                  CFG, sn
-              ) && y > node_y(
-                  CFG, dn
-              )) begin
-            if (region_at(CFG, x, y) >= 0) crosses = 1'b1;
-          end
+    for (int pair = 0; pair < Endpoints * Endpoints; pair++) begin
+      int src = pair / Endpoints;
+      int dst = pair % Endpoints;
+      int sn = endpoint_node[src];
+      int dn = endpoint_node[dst];
+      int x = node_x(CFG, sn);
+      bit crosses = 1'b0;
+      if (src == dst || x != node_x(CFG, dn) || (!is_tile(src) && !is_tile(dst))) continue;
+      for (int y = 0; y < int'(CFG.mesh_y); y++) begin
+        if (y > node_y(
+                CFG, sn
+            ) && y < node_y(
+                CFG, dn
+            ) || y < node_y(
+                CFG, sn
+            ) && y > node_y(
+                CFG, dn
+            )) begin
+          if (region_at(CFG, x, y) >= 0) crosses = 1'b1;
         end
-        if (!crosses) continue;
-        found++;
-        send_alone(src, dst, is_tile(src) ? 0 : 1, KindAdaptive);
-        send_alone(src, dst, is_tile(src) ? 0 : 1, KindEscape);
       end
+      if (!crosses) continue;
+      found++;
+      route_src.push_back(src);
+      route_dst.push_back(dst);
+      route_kind.push_back(KindAdaptive);
+      route_src.push_back(src);
+      route_dst.push_back(dst);
+      route_kind.push_back(KindEscape);
     end
+    send_routes();
     if (found == 0) fail("no route in this configuration crosses a region");
     $display("%s: %0d routes around regions, worst margin to 3h+4 is %0d cycles", test_name, found,
              worst_margin);
