@@ -245,9 +245,14 @@ measurements, run in the default-configuration build.
      - What it checks
    * - ``zero_load``, ``small_zero_load``
      - both
-     - One single-flit packet at a time on every route: requests from every
-       tile to every other endpoint and responses from every access point to
-       every tile. Each must take at most 3h+4 cycles from the cycle its head
+     - One single-flit packet on every route: requests from every tile to
+       every other endpoint and responses from every access point to every
+       tile. A route starts only when none of the routers its packet can reach
+       is in use by another route, and those routers stay reserved until two
+       cycles after the packet arrives, so each packet crosses an empty part of
+       the network. An adaptive packet can reach the routers of its masks, and
+       of the escape ports where its mask is empty. An escape or express packet
+       can reach only its escape route. Each must take at most 3h+4 cycles from the cycle its head
        is valid on the input link to the cycle after it is valid on the output
        link. An adaptive packet is held to its shortest path and an escape or
        express packet to its escape route. The worst margin is printed.
@@ -270,7 +275,7 @@ measurements, run in the default-configuration build.
    * - ``around_region`` (``small_around_region``, ``around_west_region``)
      - both
      - Every route whose straight line crosses a region, on the adaptive and
-       escape VCs, at zero load. In the default configuration this includes
+       escape VCs, at zero load in the sense of ``zero_load``. In the default configuration this includes
        the tiles and access points on either side of the west region.
    * - ``corner_fallback``, ``small_corner_fallback``
      - both
