@@ -18,9 +18,9 @@ The router is built from these units:
    * - Unit
      - Contents
    * - ``cld_input_unit``
-     - Input register, one four-flit FIFO per VC with the control of its
-       first two entries, empty-buffer bypass, per-VC state and the credit
-       return register
+     - Input register, one four-flit FIFO per VC with a register of the
+       control that stage 1 reads, empty-buffer bypass, per-VC state and the
+       credit return register
    * - ``cld_route``
      - Own table, four neighbour copies, configuration endpoint, route
        resolution at the input, lookahead read and output VC selection
@@ -186,9 +186,8 @@ Pipeline
      - Input register of the next router
 
 Stage 1 works on control state only. Each VC presents the head, tail and
-route of its front flit from two control registers, which hold buffer
-entries 0 and 1, or from the input register when the flit is bypassed. The
-payload is never read in stage 1. A switch grant loads the credit return
+route of its front flit from a front register, or from the input register
+when the flit is bypassed. The payload is never read in stage 1. A switch grant loads the credit return
 register of the input unit with the granted VC, the crossbar select of the
 output, and the output VC of the flit. It also updates the output VC state
 (holder and credit count) in the same cycle. Stage 2 reads the granted flit
@@ -224,12 +223,19 @@ front, so a VC can be granted in consecutive cycles:
      - 2 or more
      - Buffer entry 1
 
+The front register and a flag that marks it valid are loaded at the end of
+each cycle with the front of the next cycle, taken from the table above with
+the switch grant of this cycle as the pending flit. Both candidate fronts
+are built from the buffer entries and the input register before the grant
+is known, so the grant only selects between them.
+
 The VC state seen by stage 1 includes the pending flit. A VC whose pending
 flit is a tail is idle, so a head right behind a tail is allocated in the
 cycle after the tail was granted. A VC whose pending flit is an unroutable
-head that is not a tail is sinking. The registered VC state is set by a VC
-grant and advanced by the pop in stage 2, and the VC grant wins when both
-happen in one cycle.
+head that is not a tail is sinking. The state register holds the state as
+stage 1 sees it. It is set to active by a VC grant, and a switch grant of a
+tail or of an unroutable head sets it to idle or sinking for the next cycle,
+also when the same VC was granted its output VC in this cycle.
 
 A head requests its output VC and the switch in the same cycle. A
 speculative switch grant of a best-effort head is used only if VC
@@ -633,8 +639,7 @@ Every router unit ends with concurrent assertions. Together they check that no
 credit count exceeds four and no flit is sent without a credit, that no VC
 holds more than four flits in its buffer and input register together, that the
 buffer pointers agree with its level, that a granted flit is in its buffer
-when stage 2 reads it and the control register of buffer entry 0 matches
-the entry, that one packet at a time holds an output VC from head to
+when stage 2 reads it and the front register matches its buffer entry, that one packet at a time holds an output VC from head to
 tail, that no head is interleaved into an open packet on a VC, that every
 arbiter grant is one-hot and goes to a requester, that no credit is returned
 for an empty VC or on an absent port, and that escape and express heads keep

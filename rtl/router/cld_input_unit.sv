@@ -61,7 +61,6 @@ module cld_input_unit
   cld_front_t                                 in_front;
   vc_state_e  [NumVcs-1:0]                    state_q;
   vc_state_e  [NumVcs-1:0]                    state_d;
-  vc_state_e  [NumVcs-1:0]                    state_seen;
   cld_port_t  [NumVcs-1:0]                    out_port_q;
   cld_vc_t    [NumVcs-1:0]                    out_vc_q;
   logic       [NumVcs-1:0][PatienceWidth-1:0] wait_count_q;
@@ -75,23 +74,23 @@ module cld_input_unit
   logic       [NumVcs-1:0][   LevelWidth-1:0] level_d;
   logic       [NumVcs-1:0]                    pending;
   logic       [NumVcs-1:0]                    in_here;
-  cld_front_t [NumVcs-1:0]                    first_q;
-  cld_front_t [NumVcs-1:0]                    second_q;
+  logic       [NumVcs-1:0]                    in_here_q;
   cld_front_t [NumVcs-1:0]                    first_d;
-  logic       [NumVcs-1:0][              1:0] first_mark_q;
-  logic       [NumVcs-1:0][              1:0] second_mark_q;
-  cld_route_t [NumVcs-1:0]                    first_route_q;
-  cld_route_t [NumVcs-1:0]                    second_route_q;
   cld_front_t [NumVcs-1:0]                    second_d;
-  logic       [NumVcs-1:0]                    use_first;
-  logic       [NumVcs-1:0]                    use_second;
-  logic       [NumVcs-1:0]                    use_input;
+  cld_front_t [NumVcs-1:0]                    front_d;
+  logic       [NumVcs-1:0][              1:0] front_mark_q;
+  cld_route_t [NumVcs-1:0]                    front_route_q;
+  cld_front_t [NumVcs-1:0]                    front_q;
+  logic       [NumVcs-1:0]                    buffered_d;
+  logic       [NumVcs-1:0]                    buffered_q;
 
   // Capture the link
+  // The VC is also registered decoded, because every stage-1 request starts from it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_vc_q    <= '0;
+      in_here_q  <= '0;
       in_head_q  <= 1'b0;
       in_tail_q  <= 1'b0;
     end else begin
@@ -99,6 +98,9 @@ module cld_input_unit
       in_vc_q    <= flit_i.vc;
       in_head_q  <= flit_i.head;
       in_tail_q  <= flit_i.tail;
+      for (int v = 0; v < NumVcs; v++) begin
+        in_here_q[v] <= flit_i.valid && (flit_i.vc == cld_vc_t'(v));
+      end
     end
   end
 
@@ -134,7 +136,7 @@ module cld_input_unit
     logic       [VcDepth-1:0] slot_2;
     cld_front_t [        2:0] entry;
 
-    assign in_here[v] = in_q.valid && (in_q.vc == cld_vc_t'(v));
+    assign in_here[v] = in_here_q[v];
     assign pending[v] = credit_q.valid && (credit_q.vc == cld_vc_t'(v));
 
     always_ff @(posedge clk_i) begin
@@ -215,47 +217,38 @@ module cld_input_unit
       end
     end
 
+    // Register the front that stage 1 sees in the next cycle
+    // A flit granted now is pending then and skipped, so its grant selects entry 1. The pop is
+    // the last input to arrive, which is why it only selects between precomputed values.
+    assign front_d[v] = pop_i[v] ? second_d[v] : first_d[v];
+    assign buffered_d[v] = pop_i[v] ? (level_d[v] >= LevelWidth'(2)) : (level_d[v] != '0);
+
     // Only the head and tail marks are reset, because the route is read only with them
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        first_mark_q[v]  <= '0;
-        second_mark_q[v] <= '0;
+        front_mark_q[v] <= '0;
+        buffered_q[v]   <= 1'b0;
       end else begin
-        first_mark_q[v]  <= {first_d[v].head, first_d[v].tail};
-        second_mark_q[v] <= {second_d[v].head, second_d[v].tail};
+        front_mark_q[v] <= {front_d[v].head, front_d[v].tail};
+        buffered_q[v]   <= buffered_d[v];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      first_route_q[v]  <= first_d[v].route;
-      second_route_q[v] <= second_d[v].route;
+      front_route_q[v] <= front_d[v].route;
     end
 
-    assign first_q[v] = '{
-            head: first_mark_q[v][1],
-            tail: first_mark_q[v][0],
-            route: first_route_q[v]
-        };
-    assign second_q[v] = '{
-            head: second_mark_q[v][1],
-            tail: second_mark_q[v][0],
-            route: second_route_q[v]
+    assign front_q[v] = '{
+            head: front_mark_q[v][1],
+            tail: front_mark_q[v][0],
+            route: front_route_q[v]
         };
 
-    // Present the front to stage 1, skipping a pending flit
-    assign use_first[v] = !pending[v] && (level_q[v] != '0);
-    assign use_second[v] = pending[v] && (level_q[v] >= LevelWidth'(2));
-    assign use_input[v] = in_here[v] &&
-        (pending[v] ? (level_q[v] == LevelWidth'(1)) : (level_q[v] == '0));
-
-    assign front_valid_o[v] = use_first[v] || use_second[v] || use_input[v];
-    assign front_o[v] = (first_q[v] & {$bits(
-        cld_front_t
-    ) {use_first[v]}}) | (second_q[v] & {$bits(
-        cld_front_t
-    ) {use_second[v]}}) | (in_front & {$bits(
-        cld_front_t
-    ) {use_input[v]}});
+    // Present the front, or the flit in the input register when nothing is buffered
+    // The front is left unmasked while the VC is empty, because stage 1 reads it only with
+    // its valid bit.
+    assign front_valid_o[v] = buffered_q[v] || in_here[v];
+    assign front_o[v] = buffered_q[v] ? front_q[v] : in_front;
   end
 
   // Read the pending flit for stage 2
@@ -269,25 +262,23 @@ module cld_input_unit
   end
 
   // Advance VC state
-  // Stage 1 sees the state after the pending flit has left, and a VC grant wins over the
-  // read of a tail in the same cycle.
+  // The state register holds the state as stage 1 sees it, after the pending flit has left.
+  // A granted tail closes the VC in the next cycle even if it was allocated in this one, and
+  // a granted unroutable head opens the sink.
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      state_seen[v] = state_q[v];
-      if (pending[v]) begin
-        if (first_q[v].tail) begin
-          state_seen[v] = VcIdle;
-        end else if (state_q[v] == VcIdle && first_q[v].head && first_q[v].route.unroutable) begin
-          state_seen[v] = VcSink;
-        end
-      end
-    end
-  end
+      vc_state_e kept;
+      vc_state_e left;
 
-  // Keep the grant out of the block above, because the grant depends on the state it shows
-  always_comb begin
-    for (int v = 0; v < NumVcs; v++) begin
-      state_d[v] = alloc_i[v] ? VcActive : state_seen[v];
+      kept = alloc_i[v] ? VcActive : state_q[v];
+      left = kept;
+      if (first_d[v].tail) begin
+        left = VcIdle;
+      end else if (kept == VcIdle && first_d[v].head && first_d[v].route.unroutable) begin
+        left = VcSink;
+      end
+
+      state_d[v] = pop_i[v] ? left : kept;
     end
   end
 
@@ -334,8 +325,8 @@ module cld_input_unit
 
   // Outputs
   for (genvar v = 0; v < NumVcs; v++) begin : gen_state_out
-    assign active_o[v] = (state_seen[v] == VcActive);
-    assign sink_o[v]   = (state_seen[v] == VcSink);
+    assign active_o[v] = (state_q[v] == VcActive);
+    assign sink_o[v]   = (state_q[v] == VcSink);
   end
 
   assign out_port_o   = out_port_q;
@@ -366,7 +357,7 @@ module cld_input_unit
   logic [NumVcs-1:0] overflow;
   logic [NumVcs-1:0] level_high;
   logic [NumVcs-1:0] slot_split;
-  logic [NumVcs-1:0] first_wrong;
+  logic [NumVcs-1:0] front_wrong;
   logic [NumVcs-1:0] body_idle;
   logic [NumVcs-1:0] head_open;
   logic [NumVcs-1:0] body_closed;
@@ -374,25 +365,29 @@ module cld_input_unit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
+      logic [VcDepth-1:0] front_slot;
+
       pop_empty[v] = pop_i[v] && !front_valid_o[v];
       read_empty[v] = pending[v] && level_q[v] == '0;
       overflow[v] = in_here[v] && level_q[v] >= LevelWidth'(VcDepth);
       level_high[v] = level_q[v] > LevelWidth'(VcDepth);
       slot_split[v] = !$onehot(write_slot_q[v]) || !$onehot(read_slot_q[v]) ||
           ((level_q[v] == '0) && (write_slot_q[v] != read_slot_q[v]));
-      first_wrong[v] = 1'b0;
+      front_slot = pending[v] ?
+          {read_slot_q[v][VcDepth-2:0], read_slot_q[v][VcDepth-1]} : read_slot_q[v];
+      front_wrong[v] = buffered_q[v] != (level_q[v] > LevelWidth'(pending[v]));
       for (int slot = 0; slot < VcDepth; slot++) begin
-        if (level_q[v] != '0 && read_slot_q[v][slot] &&
-            (storage_q[v][slot].head != first_q[v].head ||
-             storage_q[v][slot].tail != first_q[v].tail ||
-             storage_q[v][slot].route != first_q[v].route)) begin
-          first_wrong[v] = 1'b1;
+        if (buffered_q[v] && front_slot[slot] &&
+            (storage_q[v][slot].head != front_q[v].head ||
+             storage_q[v][slot].tail != front_q[v].tail ||
+             storage_q[v][slot].route != front_q[v].route)) begin
+          front_wrong[v] = 1'b1;
         end
       end
-      body_idle[v]   = front_valid_o[v] && state_seen[v] == VcIdle && !front_o[v].head;
+      body_idle[v]   = front_valid_o[v] && state_q[v] == VcIdle && !front_o[v].head;
       head_open[v]   = in_here[v] && in_q.head && arrival_open_q[v];
       body_closed[v] = in_here[v] && !in_q.head && !arrival_open_q[v];
-      alloc_busy[v]  = alloc_i[v] && !(state_seen[v] == VcIdle && front_valid_o[v]);
+      alloc_busy[v]  = alloc_i[v] && !(state_q[v] == VcIdle && front_valid_o[v]);
     end
   end
 
@@ -415,7 +410,11 @@ module cld_input_unit
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_split == '0)
   else $error("cld_input_unit: buffer slots out of step with the level");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_wrong == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_here_q == (in_valid_q ? NumVcs'(1) << in_vc_q : '0))
+  else $error("cld_input_unit: decoded input VC differs from the input register");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front_wrong == '0)
   else $error("cld_input_unit: front control differs from the buffer entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) body_idle == '0)
