@@ -535,6 +535,44 @@ slack at that corner was +41.2 ps. The fast corner, the routed parasitics
 and the DRC count were not reached, so the router has no sign-off figure,
 and its margin for routed wires is about zero.
 
+A second pass took logic off the start of that path without changing what
+the router does in any cycle. Each input VC now holds the front that stage
+1 sees in a register of its own, with a flag that marks it valid. Both are
+loaded at the end of the cycle before, where the switch grant of that cycle
+only selects between two candidate fronts built from the buffer entries,
+so the credit register no longer picks the front at the start of stage 1.
+The arriving VC is registered decoded beside the input register, and the
+VC state register holds the state as stage 1 sees it.
+
+.. list-table:: Reduced router in the second pass, synthesized, no wires (``make synth-block SYNTH_DESIGN=cld_syn_router_reduced``)
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area (um2)
+     - Worst setup slack
+     - Worst path
+   * - Before the pass
+     - 38,584
+     - 5,363
+     - +254 ps
+     - Credit register of the local input unit to the age state of an
+       input arbiter
+   * - After the pass
+     - 38,975
+     - 5,303
+     - +402 ps
+     - Sent-flit register of VC allocation through the credit count and
+       switch allocation to the VC state of an input unit
+
+The figure before the pass is lower than the +372 ps above for the same
+target, and the cause of the difference has not been looked into. Two more changes of the same
+kind were synthesized together with the front register and gave +351 ps,
+so they were left out. One tested the output VC credit count through flags
+kept beside the counter instead of subtracting the pending charge. The
+other let the age update of the arbiters select between two prepared
+values. The router has not been laid out after the second pass.
+
 The interface units were run one at a time per lock on three cores, while
 the machine carried about three times as many jobs as it has cores.
 ``cld_syn_ni_init_cross`` was stopped in global routing after 54 minutes,
