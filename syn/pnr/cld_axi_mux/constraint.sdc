@@ -12,5 +12,6 @@ cld_input_delays clk_noc $clk_period $interface_fraction [get_ports out_rsp_i*]
 cld_output_delays clk_noc $clk_period $interface_fraction [get_ports out_req_o*]
 
 # Target interfaces
-cld_unit_inputs clk_noc $clk_period $region_request [get_ports in_req_i*]
-cld_unit_outputs clk_noc $clk_period $region_response [get_ports in_rsp_o*]
+# An output valid at a point of the cycle leaves the receiving unit the rest of the period.
+cld_input_delays clk_noc $clk_period $region_request [get_ports in_req_i*]
+cld_output_delays clk_noc $clk_period [expr {1.0 - $region_response}] [get_ports in_rsp_o*]

@@ -8,22 +8,23 @@ cld_clock_reference clk_noc
 
 # Slot state, list heads and the timer come from the reorder buffer's registers
 cld_input_delays clk_noc $clk_period $link_fraction [get_ports rst_ni]
-cld_unit_inputs clk_noc $clk_period $unit_register \
+cld_input_delays clk_noc $clk_period $unit_register \
   [get_ports {flush_i timer_i* timer_wrap_i meta_i* complete_i* rresp_i* stamp_i* age_i*}]
-cld_unit_inputs clk_noc $clk_period $unit_decoded [get_ports {head_valid_i* head_slot_i*}]
+cld_input_delays clk_noc $clk_period $unit_decoded [get_ports {head_valid_i* head_slot_i*}]
 
 # Response words are decoded from the ejection register
-cld_unit_inputs clk_noc $clk_period $unit_decoded \
+cld_input_delays clk_noc $clk_period $unit_decoded \
   [get_ports {word_valid_i word_slot_i* word_index_i* word_data_i*}]
 
 # Reservations are seen only by the checks and reach no register
-cld_unit_inputs clk_noc $clk_period $unit_handoff [get_ports {reserve_i reserve_slot_i*}]
+cld_input_delays clk_noc $clk_period $unit_handoff [get_ports {reserve_i reserve_slot_i*}]
 
 # Loads, chunk ends, slot frees and latencies update the reorder buffer's registers
-cld_unit_outputs clk_noc $clk_period $unit_handoff \
+# An output valid at a point of the cycle leaves the receiving unit the rest of the period.
+cld_output_delays clk_noc $clk_period [expr {1.0 - $unit_handoff}] \
   [get_ports {load_o load_id_o* done_o done_slot_o* done_last_o done_id_o* free_o free_slot_o*
     busy_o lat_valid_o lat_o*}]
 
 # Read data goes to the write side of its crossing
-cld_unit_outputs clk_noc $clk_period $crossing_accept [get_ports {r_valid_o r_o*}]
-cld_unit_inputs clk_noc $clk_period $crossing_ready [get_ports r_ready_i]
+cld_output_delays clk_noc $clk_period [expr {1.0 - $crossing_accept}] [get_ports {r_valid_o r_o*}]
+cld_input_delays clk_noc $clk_period $crossing_ready [get_ports r_ready_i]

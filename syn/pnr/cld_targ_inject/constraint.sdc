@@ -11,14 +11,15 @@ cld_input_delays clk_noc $clk_period $link_fraction [get_ports {rst_ni inj_credi
 cld_output_delays clk_noc $clk_period $link_fraction [get_ports inj_flit_o*]
 
 # The R channel passes the region port multiplexer both ways
-cld_unit_inputs clk_noc $clk_period $region_response [get_ports axi_rsp_i*]
-cld_unit_outputs clk_noc $clk_period $region_request [get_ports r_ready_o]
+# An output valid at a point of the cycle leaves the receiving unit the rest of the period.
+cld_input_delays clk_noc $clk_period $region_response [get_ports axi_rsp_i*]
+cld_output_delays clk_noc $clk_period [expr {1.0 - $region_request}] [get_ports r_ready_o]
 
 # Tracking table entries and the active flag come from the target's registers
-cld_unit_inputs clk_noc $clk_period $unit_register [get_ports {active_i entry_*}]
+cld_input_delays clk_noc $clk_period $unit_register [get_ports {active_i entry_*}]
 
 # Burst ends, entry frees and the idle flag update the target's registers
-cld_unit_outputs clk_noc $clk_period $unit_handoff \
+cld_output_delays clk_noc $clk_period [expr {1.0 - $unit_handoff}] \
   [get_ports {r_burst_done_o r_burst_entry_o* free_o free_express_o free_index_o* idle_o}]
 
 # The endpoint strap is tied at each instance
