@@ -338,9 +338,10 @@ beside the properties, so the bounded task also checks them from reset:
   downstream level add up to four. Neither the counter nor that count passes
   four.
 - The buffer slots of every VC are one-hot, and the write slot leads the
-  read slot by the level. The two front control registers of stage 1 hold
-  the head, tail and route of buffer entries 0 and 1 whenever the level
-  reaches those entries.
+  read slot by the level. The front register of stage 1 is valid exactly
+  when the buffer holds a flit behind the pending one, and then holds that
+  flit's head, tail and route. The decoded input VC register matches the
+  input register.
 - Every VC state is a defined one, registered VC and port numbers name VCs
   and ports that exist, and each crossbar select is one-hot and points at an
   input with a flit pending.

@@ -147,8 +147,9 @@ module cld_router_formal
   logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_read_slot;
   logic          [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_write_slot;
   narrow_flit_t  [NumPorts-1:0][ NumVcs-1:0][    VcDepth-1:0] view_storage;
-  cld_front_t    [NumPorts-1:0][ NumVcs-1:0]                 view_first;
-  cld_front_t    [NumPorts-1:0][ NumVcs-1:0]                 view_second;
+  cld_front_t    [NumPorts-1:0][ NumVcs-1:0]                 view_front;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_buffered;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_in_here;
 
   assign table_view = u_router.u_route.table_q;
   assign copy_view = u_router.u_route.copy_q;
@@ -188,8 +189,9 @@ module cld_router_formal
     assign view_read_slot[p] = u_router.gen_input[p].u_input.read_slot_q;
     assign view_write_slot[p] = u_router.gen_input[p].u_input.write_slot_q;
     assign view_storage[p] = u_router.gen_input[p].u_input.storage_q;
-    assign view_first[p] = u_router.gen_input[p].u_input.first_q;
-    assign view_second[p] = u_router.gen_input[p].u_input.second_q;
+    assign view_front[p] = u_router.gen_input[p].u_input.front_q;
+    assign view_buffered[p] = u_router.gen_input[p].u_input.buffered_q;
+    assign view_in_here[p] = u_router.gen_input[p].u_input.in_here_q;
   end
 
   // Rebuild the flit of each switch input from the buffer read of stage 2
@@ -482,6 +484,8 @@ module cld_router_formal
            view_return[p].vc >= cld_vc_t'(NumVcs));
       for (int v = 0; v < NumVcs; v++) begin
         input_register_bad[p] |= view_state[p][v] == 2'd3;
+        input_register_bad[p] |= view_in_here[p][v] !=
+            (view_in_valid[p] && view_in_vc[p] == cld_vc_t'(v));
         input_register_bad[p] |= view_pending[p][v] && view_level[p][v] == '0;
         input_register_bad[p] |= view_active[p][v] &&
             (view_out_vc[p][v] >= cld_vc_t'(NumVcs) || view_out_port[p][v] >= cld_port_t'(NumPorts));
@@ -511,19 +515,14 @@ module cld_router_formal
           end
         end
 
-        // The front control registers hold buffer entries 0 and 1
-        next_slot = {read_slot[VcDepth-2:0], read_slot[VcDepth-1]};
-        front_bad = 1'b0;
+        // The front register holds the first buffer entry behind the pending flit
+        next_slot = view_pending[p][v] ? {read_slot[VcDepth-2:0], read_slot[VcDepth-1]} : read_slot;
+        front_bad = view_buffered[p][v] != (view_level[p][v] > InputLevelWidth'(view_pending[p][v]));
         for (int slot = 0; slot < VcDepth; slot++) begin
-          if (read_slot[slot] && view_level[p][v] >= 1) begin
-            front_bad |= view_first[p][v] != cld_front_t'({view_storage[p][v][slot].head,
+          if (next_slot[slot] && view_buffered[p][v]) begin
+            front_bad |= view_front[p][v] != cld_front_t'({view_storage[p][v][slot].head,
                                                            view_storage[p][v][slot].tail,
                                                            view_storage[p][v][slot].route});
-          end
-          if (next_slot[slot] && view_level[p][v] >= 2) begin
-            front_bad |= view_second[p][v] != cld_front_t'({view_storage[p][v][slot].head,
-                                                            view_storage[p][v][slot].tail,
-                                                            view_storage[p][v][slot].route});
           end
         end
         slot_bad[p][v] = read_slot == '0 || (read_slot & (read_slot - 1'b1)) != '0 ||
