@@ -72,6 +72,15 @@ proc cld_output_delays {clock period fraction ports} {
   set_output_delay -min $::earliest_output -clock $clock {*}$reference $ports
 }
 
+# Time a port between units by the point of the cycle at which its signal is valid
+proc cld_unit_inputs {clock period arrival ports} {
+  cld_input_delays $clock $period $arrival $ports
+}
+
+proc cld_unit_outputs {clock period arrival ports} {
+  cld_output_delays $clock $period [expr {1.0 - $arrival}] $ports
+}
+
 # Time the crossings of two asynchronous clocks
 # Every crossing passes through a Gray-pointer FIFO or a two-flop synchronizer. Each path
 # from one clock to the other, the Gray pointers included, is held to one period of the
