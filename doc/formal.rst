@@ -86,85 +86,62 @@ fails, errors, times out (``TASK_TIMEOUT``, 1200 s by default) or ends
 undecided counts as failed, and so does a missing tool, an empty proof folder
 or a simulation without ``PASS`` at its end.
 
-.. list-table:: Times of the formal jobs
+.. list-table:: Times of the formal jobs in ``.ci/run`` on two cores
    :header-rows: 1
-   :widths: 28 24 16 16 16
+   :widths: 34 30 18 18
 
    * - Task or simulation
      - Engine and mode
-     - Before, wall
-     - After, processor
-     - After, wall
+     - Wall
+     - Processor
    * - ``formal/cld_router/credit``
      - ``smtbmc yices``, k-induction, full proof
-     - 190 s
-     - 253 s
-     - 1,401 s
+     - 131 s
+     - 132 s
    * - ``formal/cld_router/packet``
      - ``abc bmc3``, depth 6
-     - 457 s
-     - 343 s
-     - 2,477 s
+     - 502 s
+     - 459 s
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
-     - 497 s
-     - 524 s
-     - 2,696 s
+     - 433 s
+     - 463 s
    * - ``formal_iface/cld_rob/order``
      - ``abc bmc3``, depth 9
-     - 25 s
-     - 34 s
-     - not rerun
+     - 26 s
+     - 26 s
    * - ``formal_iface/cld_stream_rx/order``
      - ``abc bmc3``, depth 12
-     - 50 s
-     - 65 s
-     - not rerun
+     - 52 s
+     - 52 s
    * - ``formal_iface/cld_stream_rx/reach``
      - ``smtbmc yices``, cover, depth 12
-     - 16 s
-     - 16 s
-     - not rerun
+     - 14 s
+     - 14 s
    * - ``formal/sim/cld_router_formal_tb``
      - Verilator
-     - 72 s
-     - 124 s
-     - 1,219 s
+     - 90 s
+     - 95 s
    * - ``formal_iface/sim/cld_rob_formal_tb``
      - Verilator
-     - 28 s
-     - not rerun
-     - not rerun
+     - 31 s
+     - 27 s
    * - ``formal_iface/sim/cld_stream_rx_formal_tb``
      - Verilator
-     - 19 s
-     - not rerun
-     - not rerun
+     - 8 s
+     - 7 s
    * - ``formal_mesh/sim/cld_mesh_formal_tb``
      - Verilator, router library
-     - 501 s
-     - 200 s
-     - 1,777 s
+     - 103 s
+     - 144 s
 
-The before column is the last ``.ci/run`` on two cores
-(``taskset -c 0,1``), in which ``make formal`` took 1,077 s as a whole.
-Since that run, only the two router tasks (table tie-off) and the mesh
-simulation (router library) have changed.
-
-The after columns come from ``dv/formal/run.sh`` with ``FORMAL_FOLDERS`` set
-to one folder at a time, on cores 0 to 2 of a machine that carried a load of
-13 to 28 on its 8 cores from other work. The jobs got about a fifth of a core
-each, so the wall times are several times what the same jobs take on idle
-cores, and the processor times are raised by the shared caches as well. In
-that run the time-out of 1,200 s was lifted for the ``packet`` and mesh
-tasks, and the ``credit`` task, which reached it after its base case had
-passed, was run again with the same ``sby`` command and no time-out. The
-processor times of the reorder buffer and stream receiver proofs, whose files
-did not change, are those that SymbiYosys reported under the same load. The
-processor time of a simulation includes its build, the router library of the
-mesh harness and the Verilator runtime compiled into an empty ``ccache``. A
-whole ``make formal`` on two idle cores has not been run since these changes,
-so the time of the stage after them is not measured.
+These times come from one ``.ci/run`` on two cores (``taskset -c 0,1``),
+in which ``make formal`` took 734 s as a whole, while two layout runs used
+five of the other cores. The processor time of a simulation includes its
+build, and that of the mesh simulation includes the router library of the
+harness. Before the table tie-off of the router proof and the router
+library of the mesh simulation, the stage took 1,077 s under the same
+conditions, 501 s of it in the mesh simulation.
 
 One router
 ----------

@@ -535,6 +535,19 @@ slack at that corner was +41.2 ps. The fast corner, the routed parasitics
 and the DRC count were not reached, so the router has no sign-off figure,
 and its margin for routed wires is about zero.
 
+A second run of the same set-up on the same RTL finished. It met the clock
+by +0.2 ps after global routing, and detailed routing then left every net
+routed with no DRC violation. With routed parasitics it meets setup by
++25.2 ps and hold by +23.7 ps at the slow corner, and setup by +1,138.3 ps
+and hold by +27.3 ps at the fast corner (40,052 cells,
+``make pnr PNR_UNIT=cld_syn_router_reduced``). The position straps carry
+port delays as well as their false path, so the sign-off check finds every
+input constrained. The full-size router on this RTL (218,158 cells and
++301 ps synthesized, ``make synth-block SYNTH_DESIGN=cld_router``) misses
+the clock by 12 ps after placement with estimated wires, on a path from the
+credit register of an input unit to the busy state of VC allocation, with a
+total negative slack of 107 ps (``make place SYNTH_DESIGN=cld_router``).
+
 A second pass took logic off the start of that path without changing what
 the router does in any cycle. Each input VC now holds the front that stage
 1 sees in a register of its own, with a flag that marks it valid. Both are
@@ -571,7 +584,14 @@ kind were synthesized together with the front register and gave +351 ps,
 so they were left out. One tested the output VC credit count through flags
 kept beside the counter instead of subtracting the pending charge. The
 other let the age update of the arbiters select between two prepared
-values. The router has not been laid out after the second pass.
+values.
+
+After the second pass the full-size router (218,560 cells, 31,601 um2)
+meets the clock by +425 ps synthesized, on a path from the front valid flag
+of one input VC to the VC state of another
+(``make synth-block SYNTH_DESIGN=cld_router``). Its placement had not
+finished when these figures were taken. The reduced router
+has not been laid out after the second pass.
 
 The interface units were run one at a time per lock on three cores, while
 the machine carried about three times as many jobs as it has cores.

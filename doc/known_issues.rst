@@ -33,55 +33,66 @@ Missed targets
   and fall-back only when every adaptive VC is held, 0.151 to 0.160) were
   measured on copies and dropped. The analysis and the experiments are in
   :doc:`verification_mesh` (Saturation analysis).
-- ``.ci/run`` takes 65 minutes on two cores (``taskset -c 0,1``), against the
-  30 minutes aimed at, measured while a layout run and 8x8 measurements used
-  the other cores. The test stage takes 36 minutes of it, the proofs and
-  their harness simulations 18 (the 3x3 mesh harness alone takes about 8
-  minutes to prove and 16 to build and run in Verilator), the Verilator lint
-  of the two 8x8 builds 6, and the mutants 5. The run before the
-  configuration tree, the router stage-1 restructure and the new top-level,
-  router and proof tests took 37 minutes. Lint without the data-flow
-  optimizer and the shared pool of build and test slots were added to cut
-  the time, but the test stage is bound by processor time on two cores:
-  testbench builds take more than half of it, and every top-level test now
-  loads its tables through a configuration tree that makes each APB
-  transfer take 13 cycles.
+- ``.ci/run`` takes 49 minutes on two cores (``taskset -c 0,1``), against the
+  30 minutes aimed at, measured while two layout runs used five of the other
+  cores. The test stage takes 26 minutes of it, the proofs and their harness
+  simulations 12, the mutants 6 and the Verilator lint of the two 8x8 builds
+  5. Testbench libraries for the target interface and the stream network
+  side, tests compiled once in a class, batched zero-load routes and a
+  router library for the mesh harness simulation cut the run from 65
+  minutes. What remains is bound by processor time: the longest proofs (the
+  router packet task, 459 s, and the 3x3 mesh, 463 s, almost all of it in
+  the Yosys front end), the single-threaded lint of each 8x8 build (about
+  250 s), the builds of the top-level benches (130 to 250 s each) and the
+  mutant rebuilds.
 
 Targets not yet measured
 ------------------------
 
 - Only ``cld_cfg`` and ``cld_cfg_stage`` pass a layout run on the current
-  RTL (``make pnr PNR_UNIT=cld_cfg``, ``PNR_UNIT=cld_cfg_stage``). The
-  router set-up (``make pnr PNR_UNIT=cld_syn_router_reduced``) had not
-  finished when these figures were taken. Of the interface units, ``cld_ni_init_tile`` did not finish detailed
-  routing (after global routing setup +177.8 ps at the slow corner and hold
-  +31.3 ps at the fast corner, ``make pnr PNR_UNIT=cld_ni_init_tile``), and
-  ``cld_syn_ni_init_cross`` was stopped in global routing (after clock tree
-  synthesis setup +50.8 ps and hold +23.5 ps,
-  ``PNR_UNIT=cld_syn_ni_init_cross``). ``cld_ni_rob_read`` with its RAM
-  macros, ``cld_axi_mux``, ``cld_targ_inject`` and ``cld_ni_stream_tile``
-  have set-ups that were not run, and the initiator network side, the rest
-  of the reorder buffer, the target request side and the stream network side
-  have none. No RAM macro has been placed and routed, so the halo and
-  power-grid checks of the report checker have only been tried on unrouted
-  databases. The points of the cycle between interface units are estimates
-  that the block netlists have not been checked against.
-- Stage 1 of the router was restructured so that allocation works on
-  control registers and the buffer read and credit charge move to stage 2,
-  but the new RTL has only been synthesized at reduced size, where it meets
-  the clock by +372 ps without wires against +427 ps before the change
-  (``make synth-block SYNTH_DESIGN=cld_syn_router_reduced``). Its layout run
-  (``make pnr PNR_UNIT=cld_syn_router_reduced``) met the clock by only
-  +1.5 ps at the slow corner after global routing and the resizer's repair,
-  on a path from the credit register that marks the pending flit to the age
-  state of an input arbiter, and it had not finished detailed routing, so
-  the fast corner, the routed parasitics and the DRC count are not known. Before the change the full router met the clock by +361 ps without
-  wires (``make synth SYNTH_DESIGN=cld_router``), and the switch allocator's
-  request-to-pop path missed its share of the cycle by 338 ps after global
-  placement. The AND of the VC grant into the
-  express output requests sits in the new stage-1 path, and stage 2 now
-  starts the lookahead table read after the buffer read. The full-size router
-  has not been placed (``make place SYNTH_DESIGN=cld_router``).
+  RTL (``make pnr PNR_UNIT=cld_cfg``, ``PNR_UNIT=cld_cfg_stage``). Of the
+  interface units:
+
+  - ``cld_axi_mux`` (5,488 cells) met setup by +114.8 ps at the slow corner
+    and hold by +40.0 ps after global routing, and its detailed routing was
+    stopped unfinished (``make pnr PNR_UNIT=cld_axi_mux``). Its die is set
+    by hand to hold its 2,144 pins.
+  - ``cld_ni_rob_read`` (15,495 cells) was placed with its four RAM macros
+    inside their halos and a power grid that reaches every cell and macro
+    pin, but it misses setup by 294 ps after placement at the slow corner,
+    with 53 failing endpoints (``make pnr PNR_UNIT=cld_ni_rob_read``). The
+    path runs from the list heads through the 64-to-1 completion select and
+    the ID arbiter to the load outputs, and on through the metadata, stamp
+    and response selects of the loaded slot into the chunk registers. The
+    fix belongs in the RTL, for example by registering the grant and reading
+    the slot one cycle later. The run was not routed.
+  - ``cld_targ_inject`` (20,221 cells) cannot meet its port budgets. Its
+    burst-end and burst-entry outputs are combinational from the region R
+    channel, which arrives at 55% of the cycle, and they must leave by 50%
+    (synthesized and timed only, -208.7 ps and -125.5 ps).
+  - ``cld_ni_init_tile`` did not finish detailed routing in an earlier run
+    (after global routing setup +177.8 ps at the slow corner and hold
+    +31.3 ps at the fast corner, ``make pnr PNR_UNIT=cld_ni_init_tile``), and
+    ``cld_syn_ni_init_cross`` was stopped in global routing (after clock tree
+    synthesis setup +50.8 ps and hold +23.5 ps). ``cld_ni_stream_tile`` has
+    a set-up that was not run.
+  - The initiator network side, the rest of the reorder buffer, the target
+    request side and the stream network side have no set-up. No RAM macro
+    has been routed, and the points of the cycle between interface units are
+    estimates that the block netlists have not been checked against.
+- The reduced router (``cld_syn_router_reduced``) was laid out on the RTL
+  before the stage-1 front register and passes at both corners (setup
+  +25.2 ps at the slow corner, ``make pnr PNR_UNIT=cld_syn_router_reduced``),
+  but the current RTL with the front register has only been synthesized at
+  reduced size (+402 ps against +254 ps before). The front register changes
+  no cycle of the router's behaviour: a side-by-side run of both routers
+  over the router testbench found no output difference, and every router,
+  mesh, top-level and proof test passes on it. The full-size router missed
+  the clock by 12 ps after placement before the front register
+  (``make place SYNTH_DESIGN=cld_router``), and its placement after the
+  front register had not finished when these figures were taken. The
+  side-by-side
+  bench is not part of the project.
 - The west stream wrapper (``cld_syn_region_wrap_stream_west``) has not been
   synthesized. ``make synth`` over every block takes more than two hours, and
   the rows of the router and the interfaces in the README were synthesized
@@ -126,6 +137,16 @@ Features not yet built
 Weaknesses
 ----------
 
+- The router proof script ties the unused table entries to zero by fixed
+  bit slices. The harness stops at elaboration if the entry width, the table
+  size or the three destinations that heads name change.
+- The simulation of the mesh proof harness takes its routers from a
+  Verilator library, and Verilator reports circular logic (UNOPTFLAT) across
+  the library boundary. The run passes.
+- On a heavily loaded machine the router and mesh proof tasks can pass the
+  1,200 s task time-out of ``make formal``.
+- The deliberate test bugs of the router proof have not been re-run since
+  the unused table entries were tied off and the front register was added.
 - The synthesized stream region wrapper meets the network clock by +500 ps
   (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). It has not been
   placed, and placement took 339 ps from the margin of a 64-bit router. The worst path runs from an access

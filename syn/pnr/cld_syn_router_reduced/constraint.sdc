@@ -23,5 +23,7 @@ foreach port [get_ports -quiet {in_flit_i*}] {
 cld_input_delays clk_noc $clk_period $short_link_fraction $local_inputs
 
 # Position straps are tied to constants at each instance, so no path starts there
+# They still carry port delays, so every input is constrained.
 set strap_inputs [get_ports {node_id_i* port_present_i* port_region_i*}]
+cld_input_delays clk_noc $clk_period $link_fraction $strap_inputs
 set_false_path -from $strap_inputs
