@@ -589,8 +589,10 @@ values.
 After the second pass the full-size router (218,560 cells, 31,601 um2)
 meets the clock by +425 ps synthesized, on a path from the front valid flag
 of one input VC to the VC state of another
-(``make synth-block SYNTH_DESIGN=cld_router``). Its placement had not
-finished when these figures were taken. The reduced router
+(``make synth-block SYNTH_DESIGN=cld_router``). After placement with
+estimated wires it meets the clock by +24 ps at the slow corner (211,803
+cells, 31,202 um2, ``make place SYNTH_DESIGN=cld_router``), on a path from
+the front valid flag of one input VC to the front register of another. The reduced router
 has not been laid out after the second pass.
 
 The interface units were run one at a time per lock on three cores, while

@@ -89,8 +89,9 @@ Targets not yet measured
   over the router testbench found no output difference, and every router,
   mesh, top-level and proof test passes on it. The full-size router missed
   the clock by 12 ps after placement before the front register
-  (``make place SYNTH_DESIGN=cld_router``), and its placement after the
-  front register had not finished when these figures were taken. The
+  (``make place SYNTH_DESIGN=cld_router``), and meets it by +24 ps after
+  placement with the front register. The full-size router has not been
+  routed, so +24 ps is the whole margin for routed wires. The
   side-by-side
   bench is not part of the project.
 - The west stream wrapper (``cld_syn_region_wrap_stream_west``) has not been

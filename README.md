@@ -224,9 +224,10 @@ which changes no cycle of the router's behaviour and gains 148 ps in the
 synthesized reduced router. The current RTL has not been laid out at
 reduced size. The full-size router was placed with
 `make place SYNTH_DESIGN=cld_router` before the front register (211,411
-cells), and it missed the clock by 12 ps with estimated wires. The
-placement of the current RTL had not finished when these figures were
-taken. No interface unit has finished a layout run on the current RTL. The
+cells), and it missed the clock by 12 ps with estimated wires. On the
+current RTL it meets the clock by +24 ps after placement (211,803 cells,
+31,202 um2), on a path from the front valid flag of a VC to a front
+register. No interface unit has finished a layout run on the current RTL. The
 set-ups and the figures of every run are in `doc/implementation.rst`, and
 what was not run is in `doc/known_issues.rst`.
 
