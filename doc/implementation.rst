@@ -615,19 +615,17 @@ PNR_UNIT=cld_ni_init_tile``, not finished). ``cld_ni_rob_read``,
 ``cld_axi_mux``, ``cld_targ_inject`` and ``cld_ni_stream_tile`` have not
 been run, so no RAM macro has yet been placed and routed in a layout run.
 
-The gate-level netlist has 481,729 cells (73,506 um2, four
-``fakeram7_64x256``). In Icarus it ran 133 network cycles in about three
-minutes after a compile of about four. ``make gate`` passes: every checked
-output was known in every cycle from the end of reset, BREADY and RREADY
-included while the region model drove unknown IDs, and the register write
-and read-back and the tile write and read-back through the region port
-passed.
+The memory gate-level netlist has 484,439 cells (73,075 um2, four
+``fakeram7_64x256``) and took 13 minutes to synthesize on one core of a
+loaded machine. In Icarus it ran 142 network cycles in about two minutes.
+``make gate-mem`` passes: every checked output was known in every cycle from
+the end of reset, BREADY and RREADY included while the region model drove
+unknown IDs, and the register write and read-back and the tile write and
+read-back through the region port passed.
 
-The stream gate-level netlist has 464,631 cells (78,100 um2, eight
-``fakeram7_64x256``) and took 40 minutes to synthesize on a loaded machine.
-In Icarus it ran 144 network cycles in about six minutes after a compile of
-about four. ``make gate-stream`` passes: every checked output was known in
-every cycle from the end of reset, the register write and read-back passed,
-and both frames arrived whole and in order with the expected TID, TDEST,
-TKEEP and TLAST. The memory build's test was not run again after ``make
-gate`` was extended to both builds.
+The stream gate-level netlist has 478,797 cells (78,484 um2, eight
+``fakeram7_64x256``) and took 11 minutes to synthesize under the same
+conditions. In Icarus it ran 166 network cycles in about two minutes. ``make
+gate-stream`` passes: every checked output was known in every cycle from the
+end of reset, the register write and read-back passed, and both frames
+arrived whole and in order with the expected TID, TDEST, TKEEP and TLAST.

@@ -99,10 +99,6 @@ Targets not yet measured
   the rows of the router and the interfaces in the README were synthesized
   on RTL before the configuration tree, the router stage-1 restructure and
   the shared one-hot index function.
-- ``make gate`` was last run on RTL before the configuration tree and the
-  router stage-1 restructure. The memory build's gate-level test has not
-  been run since ``make gate`` was split into ``gate-mem`` and
-  ``gate-stream``.
 - The express bound was measured on four testbench seeds and the open-loop
   sweeps on two. Every other 8x8 mesh measurement in ``make measure`` was run
   once, on seed 1 of the simulator, and no spread over seeds has been
@@ -232,8 +228,9 @@ Weaknesses
   is not tested with such flits.
 - The region multiplexer holds RREADY and BREADY low while RVALID and BVALID
   are low. Verilator has no unknown values, so ``targ/wrap_idle_noise`` checks
-  this with random IDs, and the unknown-ID case itself is left to the
-  gate-level test, which has not been run.
+  this with random IDs. The unknown-ID case itself is checked only by the
+  gate-level test of the memory build (``make gate-mem``), which runs one
+  region and one tile and is not part of CI.
 - Two access points of one node can report an unroutable destination in the
   same cycle only where one router borders two regions. Neither shipped
   configuration has such a router, so that case is not tested.

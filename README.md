@@ -235,11 +235,12 @@ what was not run is in `doc/known_issues.rst`.
 initiator, one region wrapper, the configuration block) and the smallest
 stream build (one router, one stream interface, one stream region wrapper
 with one access point, the configuration block) and runs each netlist in
-Icarus from unknown state. The stream netlist (464,631 cells) leaves reset
-with every checked control output known, writes and reads back one
-register, and carries one frame from a tile port to an access point and
-one back (`make gate-stream`). Both gate-level tests were last run on RTL
-before the configuration tree and the router stage-1 restructure.
+Icarus from unknown state. On the current RTL both pass. The memory
+netlist (484,439 cells) leaves reset with every checked control output
+known, writes and reads back one register, and writes and reads one tile
+address through the region port (`make gate-mem`). The stream netlist
+(478,797 cells) does the same register check and carries one frame from a
+tile port to an access point and one back (`make gate-stream`).
 
 `make formal` proves by k-induction that one router, with every port, all
 six VCs and free tables, never returns a spare credit, never lets a credit
