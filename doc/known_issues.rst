@@ -94,9 +94,9 @@ Targets not yet measured
   routed, so +24 ps is the whole margin for routed wires. The
   side-by-side
   bench is not part of the project.
-- The west stream wrapper (``cld_syn_region_wrap_stream_west``) has not been
-  synthesized. ``make synth`` over every block takes more than two hours, and
-  the rows of the router and the interfaces in the README were synthesized
+- ``make synth`` over every block takes more than two hours, so each block
+  has its own ``make synth-block`` target. The interface and region wrapper
+  rows of the README, other than the west stream wrapper, were synthesized
   on RTL before the configuration tree, the router stage-1 restructure and
   the shared one-hot index function.
 - The express bound was measured on four testbench seeds and the open-loop

@@ -194,15 +194,17 @@ netlists without wires:
 | `cld_region_wrap`, center region | 480 MHz | 455,278 | 60,795 | +706 ps | `make synth SYNTH_DESIGN=cld_region_wrap` |
 | `cld_region_wrap`, west region | 480 MHz | 339,232 | 45,179 | +722 ps | `make synth SYNTH_DESIGN=cld_syn_region_wrap_west` |
 | `cld_region_wrap_stream`, center region (eight endpoints, 32 `fakeram7_64x256`) | 480 MHz | 691,379 | 144,312 | +500 ps | `make synth SYNTH_DESIGN=cld_region_wrap_stream` |
+| `cld_region_wrap_stream`, west region (six endpoints, 24 `fakeram7_64x256`), current RTL | 480 MHz | 517,014 | 108,104 | +505 ps | `make synth-block SYNTH_DESIGN=cld_syn_region_wrap_stream_west` |
 
 The receive TDEST node bits of `cld_ni_stream` copy the node strap, so they
 are constant at each instance, and the timing report names them instead of
 timing them. A 64-bit-payload router from earlier RTL met the clock by +6 ps
 after placement (`make place SYNTH_DESIGN=cld_syn_router_narrow`). The west
-stream wrapper (`cld_syn_region_wrap_stream_west`) has not been synthesized.
-The router and the interface rows other than the configuration tree were
-synthesized on RTL before the changes of the configuration tree and router
-stage 1.
+stream wrapper took 40 minutes of synthesis on one core, and its worst path
+runs from an access point's transmit input to the keep bits of its packet
+buffer, as in the center wrapper. The interface rows other than the west
+stream wrapper and the configuration tree were synthesized on RTL before the
+changes of the configuration tree and router stage 1.
 
 Layout runs (`make pnr`) take each block whole or unit by unit at about
 40,000 cells or fewer. The router is laid out whole at reduced size
