@@ -202,7 +202,7 @@ timing them. A 64-bit-payload router from earlier RTL met the clock by +6 ps
 after placement (`make place SYNTH_DESIGN=cld_syn_router_narrow`). The west
 stream wrapper took 40 minutes of synthesis on one core, and its worst path
 runs from an access point's transmit input to the keep bits of its packet
-buffer, as in the center wrapper. The interface rows other than the west
+buffer. The interface rows other than the west
 stream wrapper and the configuration tree were synthesized on RTL before the
 changes of the configuration tree and router stage 1.
 
