@@ -11,13 +11,14 @@ hierarchy -top cld_mesh_formal
 
 # Replace the tables by the contents the configuration block loads
 script tables.ys
-prep -top cld_mesh_formal
-flatten
 async2sync
 
-# Start unreset data registers at zero
+# Start unreset data registers at zero before the only optimization
+# The read already yields one flat module with its processes mapped, so prep and flatten
+# would only repeat the optimization loop. Constant registers fold one stage per loop, and
+# the zero start lets one loop fold them all.
 setundef -zero -init
-opt -fast
+opt
 
 [files]
 rtl/common/cld_pkg.sv
