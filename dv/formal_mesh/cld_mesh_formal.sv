@@ -621,6 +621,51 @@ module cld_mesh_formal
     end
   end
 
+  // Check that every credit of a router output VC is held in exactly one place
+  // The count that VC allocation sees, a flit in the crossbar stage, a flit in the output
+  // register and the flits behind the link add up to the buffer depth. The simulation
+  // takes its routers from a library and cannot see these signals.
+  localparam int unsigned SumWidth = CreditWidth + 2;
+
+  for (genvar n = 0; n < Nodes; n++) begin : gen_credit_check
+    if (node_live(MeshCfg, n)) begin : gen_live
+      logic    [NumPorts-1:0][  NumVcs-1:0][CreditWidth-1:0] count;
+      logic    [NumPorts-1:0][NumPorts-1:0]                  select;
+      cld_vc_t [NumPorts-1:0]                                switch_vc;
+      logic    [NumPorts-1:0]                                out_valid;
+      cld_vc_t [NumPorts-1:0]                                out_vc;
+      logic    [NumPorts-1:0][  NumVcs-1:0]                  credit_sum;
+
+      assign count = u_mesh.gen_node[n].gen_live.u_router.u_vc_alloc.credit_count;
+      assign select = u_mesh.gen_node[n].gen_live.u_router.u_switch.select_q;
+      assign switch_vc = u_mesh.gen_node[n].gen_live.u_router.u_switch.switch_vc_q;
+      assign out_valid = u_mesh.gen_node[n].gen_live.u_router.u_switch.out_valid_q;
+      assign out_vc = u_mesh.gen_node[n].gen_live.u_router.u_switch.out_vc_q;
+
+      always_comb begin
+        for (int o = 0; o < NumPorts; o++) begin
+          for (int w = 0; w < NumVcs; w++) begin
+            logic [SumWidth-1:0] held;
+            held = SumWidth'(count[o][w]) + SumWidth'(link_level_q[n][o][w]) +
+                SumWidth'(out_valid[o] && out_vc[o] == cld_vc_t'(w));
+            for (int p = 0; p < NumPorts; p++) begin
+              held += SumWidth'(select[o][p] && switch_vc[p] == cld_vc_t'(w));
+            end
+            credit_sum[o][w] = held != SumWidth'(VcDepth);
+          end
+        end
+      end
+
+      // Check the sum in its own step rather than at the next edge, so that the last step of
+      // the proof is checked too
+      always_comb begin
+        if (started_q && rst_ni) begin
+          assert (credit_sum == '0);
+        end
+      end
+    end
+  end
+
   // Proved properties
   always_ff @(posedge clk_i) begin
     if (started_q && rst_ni) begin
