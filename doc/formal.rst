@@ -27,8 +27,9 @@ that proves each property and how far.
        twice, no output VC is granted while held
      - ``cld_router/credit``
      - Full proof, k-induction
-   * - No credit count exceeds the buffer depth and no credit is returned
-       for an empty VC, across the mesh
+   * - No credit count exceeds the buffer depth, no credit is returned
+       for an empty VC, and the credits of every router output VC add up
+       to the buffer depth, across the mesh
      - ``cld_mesh``
      - Bounded, depth 6
    * - Every packet leaves once, in order, not interleaved on a VC
@@ -104,8 +105,8 @@ or a simulation without ``PASS`` at its end.
      - 459 s
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
-     - 433 s
-     - 463 s
+     - 812 s
+     - 514 s
    * - ``formal_iface/cld_rob/order``
      - ``abc bmc3``, depth 9
      - 26 s
@@ -137,7 +138,10 @@ or a simulation without ``PASS`` at its end.
 
 These times come from one ``.ci/run`` on two cores (``taskset -c 0,1``),
 in which ``make formal`` took 734 s as a whole, while two layout runs used
-five of the other cores. The processor time of a simulation includes its
+five of the other cores. The mesh task was measured later, alone, after its
+proof script was shortened and the credit sum was added (see the mesh
+proof below). In that ``.ci/run`` it had taken 433 s of wall time and 463 s
+of processor time. The processor time of a simulation includes its
 build, and that of the mesh simulation includes the router library of the
 harness. Before the table tie-off of the router proof and the router
 library of the mesh simulation, the stage took 1,077 s under the same
@@ -525,7 +529,12 @@ Properties
 ~~~~~~~~~~
 
 The checks watch every router output, including the links between routers,
-through hierarchical references into ``cld_mesh``.
+through hierarchical references into ``cld_mesh``. The credit sum
+(``credit_sum``) also reads the credit counters, crossbar selects and output
+registers inside each router. It is part of the proof only, because the
+Verilator run takes its routers from a library whose internal signals it
+cannot reach. The harness simulation of the router proof checks the same sum
+on one router.
 
 .. list-table:: Mesh properties
    :header-rows: 1
@@ -537,6 +546,12 @@ through hierarchical references into ``cld_mesh``.
      - No flit is sent on an output VC whose receiver holds four flits, and no
        receiver level exceeds four, so no credit count exceeds the buffer
        depth or goes below zero.
+   * - ``credit_sum``
+     - For every output VC of every router, the credit count that VC
+       allocation sees, a flit for that VC in the crossbar stage or in the
+       output register, and the flits on the link and in the receiver add up
+       to four. A credit that is kept, lost or counted twice, and a flit that
+       is charged but never leaves, break the sum in the cycle it happens.
    * - ``spare_credit``, ``src_spare``
      - No router returns a credit for an empty VC, and no source ends up with
        more than four credits.
@@ -579,30 +594,113 @@ Results
      - ``bmc``, depth 6, ``abc bmc3``
      - All properties hold for 6 steps from reset, with either table set
 
-The run took 5.5 minutes of processor time, of which the Yosys front end,
-which elaborates and folds the eight routers, took about 5 minutes and the
-solver 25 seconds. It was measured by running ``sby`` on the file as the
-formal runner does, on a shared machine with a load of about 24 on 8 cores,
-where it took 12.5 minutes of wall time. Of that front end, 224 seconds of
-processor time are spent in the read script (elaboration, ``prep`` and the
-table preset), most of it in ``opt_clean`` and ``opt_expr`` on the flat
-netlist of eight routers. In the run of the table of formal jobs, ``abc
-bmc3`` finished all six steps in 7 seconds, and nearly all of the 524
-seconds of processor time went to the three Yosys steps before it (read
-script, SymbiYosys preparation and AIG export).
+The proof script reads the sources, presets the tables, starts the
+unreset registers at zero and runs one ``opt`` loop. ``read_slang`` already
+returns one flat module with its processes mapped, so ``prep`` and
+``flatten`` are left out. The zero start comes before the loop because
+registers that can only hold zero fold one pipeline stage per pass, and
+with the zero start after ``prep``, as before, a second loop of five passes
+was needed to fold them. The table below compares one run of each script,
+each started with ``sby`` on the file from the repository root as the
+formal runner does, on two cores (``taskset -c 0,1``), while other jobs
+kept the load of the 8-core machine near 24. Under that load the wall
+times are more than twice the processor times, and the processor time of
+one step varies by about a tenth between runs.
+
+.. list-table:: Processor time of the mesh proof by step
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Step
+     - Previous script
+     - Current script, without the credit sum
+     - Current script and harness
+   * - Read script (elaboration, table preset, optimization)
+     - 220 s
+     - 161 s
+     - 189 s
+   * - SymbiYosys preparation
+     - 26 s
+     - 25 s
+     - 29 s
+   * - AIG export
+     - 207 s
+     - 224 s
+     - 242 s
+   * - ``abc bmc3``, six steps (as printed, wall)
+     - 9 s
+     - 14 s
+     - 56 s
+   * - Whole task, processor
+     - 477 s
+     - 434 s
+     - 514 s
+   * - Whole task, wall
+     - 981 s
+     - 1,009 s
+     - 812 s
+
+With the previous harness, the model that ``abc`` reads has the same 173
+inputs and 39,976 registers with both scripts, and 424,790 AND gates
+against 424,335, so the shorter script removes no behaviour. The credit sum
+brings it to 455,438 AND gates. The AIG export is the step that
+SymbiYosys adds for the ``abc`` engine (``opt -full``, then ``techmap`` and
+``opt -fast`` on about 1.2 million gates), and the proof file cannot change
+it. A BTOR model of the same design is written in 12 s of processor time,
+but ``btormc`` had not finished the sixth step after 110 s, where ``abc
+bmc3`` takes 9 s, so the ``abc`` engine is kept. The credit sum costs
+more than the shorter read script saves, in the AIG export and in the
+solver, where step 5 takes 40 s of the 56. The task as a whole therefore
+takes about 40 s more processor time than before, and in return it catches
+the two deliberate test bugs that it missed before (see the table of
+deliberate test bugs below).
 
 Steps are counted from 0, the reset step, so depth 6 checks steps 0 to 5,
 and that reaches the first hop only. A head sent in step 1 is on the first
 router's output link in step 4, so the link checks see the first two flits
 of each packet leave the router they entered by, and the escape ports of the
-first hop. In a trial with two packets and ready sinks, step 6 did not finish
-within three minutes.
-A packet crossing the mesh around the region (four hops, 3h+4 = 16 cycles for
-a head at zero load, and about 28 cycles with a second five-flit packet on
-its path) needs a depth near 30, which this bounded proof does not reach.
-The delivery bound (``undelivered``) is therefore checked only in the
-Verilator run. A single router on any route is covered by the router proof,
-which takes free routes, and the end-to-end routes by the Verilator run.
+first hop. Most vectors are asserted at the clock edge that ends a step, so
+they see steps 0 to 4. The credit sum is asserted in its own step and sees
+step 5 as well.
+
+Deeper bounds were tried by running ``yosys-abc`` with ``bmc3`` on the AIG
+of the task and of the delivery setting of the harness, both built with the
+current script before the credit sum was added, under the same load. The
+times are those that ``abc`` prints, which are wall times, and the
+processor time is given where the run was stopped.
+
+.. list-table:: Deeper mesh bounds tried
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Harness setting
+     - Depth
+     - Result
+   * - Free traffic, as in the task
+     - 7
+     - Steps 0 to 5 finished at 16 s and step 6 at 325 s
+   * - Free traffic, as in the task
+     - 8
+     - Step 7 not finished after 908 s, 214 s of processor time
+   * - Two packets, every sink ready, injection stopped after two cycles,
+       delivery bound 26 (the setting of the delivery episodes)
+     - 30
+     - Step 5 finished at 36 s, step 6 not finished after 606 s, 131 s of
+       processor time
+   * - Same, with only the tiles of nodes 0 and 1 sending
+     - 30
+     - Steps 6, 7 and 8 finished at 10 s, 43 s and 192 s, step 9 not
+       finished after 236 s, 49 s of processor time
+
+Each step costs several times the one before it, between four and thirty
+times in these runs. A
+packet crossing the mesh around the region (four hops, 3h+4 = 16 cycles for
+a head at zero load, and about 28 cycles with a second packet on its path)
+needs a depth near 30, which this engine does not reach in the time of
+``make formal``. The delivery bound (``undelivered``) is therefore checked
+only in the Verilator run. A single router on any route is covered by the
+router proof, which takes free routes, and the end-to-end routes by the
+Verilator run.
 
 The Verilator run ``cld_mesh_formal_tb`` (listed in ``sim.txt``) has two
 harnesses. One sends free traffic for 20,000 cycles, with escape-only tables
@@ -630,9 +728,8 @@ Not covered
 
 - Routes beyond the first hop, the delivery bound and a crossing under
   contention are not proved, as described above.
-- A credit counting fault or a lost body flit cannot show within six steps,
-  and the two deliberate test bugs of that kind were not caught (see the
-  table of deliberate test bugs below).
+- The credit sum is not checked by the Verilator run of the mesh harness,
+  only by the proof.
 - ``wrong_vc`` is checked for the marked packet only, because the harness
   does not see which input VC a flit left by. The router proof checks every
   flit.
@@ -848,10 +945,18 @@ copy under the build folder and runs the proof, which must fail. These runs
 are not part of ``make formal``.
 
 When a proof of these harnesses fails, the solver reports the failed
-assertion and its step, but ``yosys-witness`` then fails to convert the
-trace, and SymbiYosys ends with ERROR rather than FAIL. Either status fails
-``make formal``, and the script counts a reported failed assertion as
-caught. It names the assertion by its source line.
+assertion and its step, but the trace is not written. On the interface
+harnesses ``yosys-witness`` fails to convert it. On the mesh harness
+SymbiYosys replays it with ``yosys-smtbmc``, whose ``yices`` process grew to
+6.5 GB within seven minutes, so the replay was stopped by hand. Either way
+SymbiYosys ends with ERROR rather than FAIL. Either status fails ``make
+formal``, and the script counts a reported failed assertion as caught. It
+names the assertion by its source line.
+
+The mesh rows come from runs with the current proof script and harness,
+after ``credit_kept.patch`` was moved to the delayed credit charge of
+``cld_vc_alloc``, where the counter is now decremented. The interface rows
+were not run again, because those proofs have not changed since.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -862,14 +967,14 @@ caught. It names the assertion by its source line.
      - Result
    * - ``credit_kept.patch``
      - The VC allocator does not decrement a credit when a flit leaves.
-     - Not caught. A fifth flit sent on one output VC while the receiver
-       still holds four, which the bug lets through, reaches a link in
-       about step 8, past the depth. Credit counts are proved on one router by the router proof.
+     - Caught in step 4 by ``credit_sum``, two steps after the first flit
+       is switched. ``overflow`` would see it only when a fifth flit meets
+       a full receiver, in about step 8.
    * - ``body_lost.patch``
      - The crossbar output drops body flits between head and tail.
-     - Not caught. The first dropped flit would leave the first router in
-       step 5, and the flit after it, which shows the gap, in step 6, one
-       step past the depth.
+     - Caught in step 5 by ``credit_sum``. The dropped flit was charged
+       but never reaches the output register. ``misorder`` would see the
+       gap only in step 6, past the depth.
    * - ``escape_turned.patch``
      - A request head from a local or access-point port takes the escape
        port opposite to its table entry.
