@@ -156,6 +156,7 @@ module cld_stream_rx_formal
   logic                                                word_early;
   logic                                                word_wrong;
   logic                                                word_interleave;
+  logic                                                slot_outside;
 
   // Sample the receive contexts during reset
   always_ff @(posedge clk_i) begin
@@ -324,6 +325,14 @@ module cld_stream_rx_formal
       .packet_discard_o     (packet_discard),
       .idle_o               (idle)
   );
+
+  // Check that an accepted head is placed inside its flow's window
+  // The slot is read inside the receiver, because a packet placed outside the window shows at
+  // the receive port only once another packet lands on the same slot or a reader reaches it.
+  always_comb begin
+    slot_outside = u_rx.accept &&
+        32'(slot_t'(u_rx.match_slot - base_q[u_rx.match_flow_q])) >= 32'(size[u_rx.match_flow_q]);
+  end
 
   // Name the flow of the receive word and of the credit packet
   always_comb begin
@@ -521,6 +530,7 @@ module cld_stream_rx_formal
       assert (!word_early);
       assert (!word_wrong);
       assert (!word_interleave);
+      assert (!slot_outside);
     end
   end
 `endif

@@ -12,7 +12,8 @@ module cld_stream_rx_formal_sva (
     input logic word_unknown,
     input logic word_early,
     input logic word_wrong,
-    input logic word_interleave
+    input logic word_interleave,
+    input logic slot_outside
 );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_legal)
@@ -34,6 +35,9 @@ module cld_stream_rx_formal_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !word_wrong && !word_interleave)
   else $error("cld_stream_rx_formal: receive word with the wrong contents or interleaved");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_outside)
+  else $error("cld_stream_rx_formal: packet placed outside its flow's window");
+
 endmodule
 
 bind cld_stream_rx_formal cld_stream_rx_formal_sva u_sva (
@@ -48,5 +52,6 @@ bind cld_stream_rx_formal cld_stream_rx_formal_sva u_sva (
     .word_unknown(word_unknown),
     .word_early(word_early),
     .word_wrong(word_wrong),
-    .word_interleave(word_interleave)
+    .word_interleave(word_interleave),
+    .slot_outside(slot_outside)
 );
