@@ -58,8 +58,9 @@ that proves each property and how far.
        of a flow is refused
      - ``cld_stream_rx/order``
      - Bounded, depth 12
-   * - No stream packet is sent without a reserved slot, and no link or
-       window credit is returned twice
+   * - No stream packet is sent without a reserved slot, every packet is
+       placed inside its flow's window, and no link or window credit is
+       returned twice
      - ``cld_stream_rx/order``
      - Bounded, depth 12
 
@@ -915,6 +916,11 @@ the harness which packet and word it came from.
    * - ``return_wrong``
      - An arriving credit packet is passed to the transmit side in the next
        cycle with its source and count.
+   * - ``slot_outside``
+     - An accepted head is placed in a slot inside its flow's window. The
+       harness reads the slot inside the receiver, because a misplaced
+       packet shows at the receive port only when a reader reaches its
+       slot or another packet lands on it.
 
 The task ``order`` checks every vector with ``abc bmc3`` to depth 12, and the
 task ``reach`` covers, with ``smtbmc yices`` to the same depth, a refused
@@ -956,7 +962,8 @@ names the assertion by its source line.
 The mesh rows come from runs with the current proof script and harness,
 after ``credit_kept.patch`` was moved to the delayed credit charge of
 ``cld_vc_alloc``, where the counter is now decremented. The interface rows
-were not run again, because those proofs have not changed since.
+come from a run of all five interface patches after ``slot_outside`` was
+added to the stream receiver harness.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -998,7 +1005,7 @@ were not run again, because those proofs have not changed since.
      - The stream receiver places a packet at ``base + seq`` without the
        window mask, so a packet past the first round of a window smaller
        than the slots lands outside it.
-     - Not caught. The first such packet needs the credits of two earlier
-       packets back and then a reader of the slot it lands in, which takes
-       more than 12 steps. The packet is then lost or read by the wrong
-       flow, so a deeper bound or a bounded delivery check would find it.
+     - Caught in step 10 by ``slot_outside``, on the second packet of a
+       flow with a one-slot window. The port-side vectors alone did not
+       catch it within 12 steps, because the misplaced packet shows there
+       only when a reader reaches its slot.
