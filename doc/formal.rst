@@ -931,8 +931,9 @@ and 3 and the earlier one in step 4, so the depth just covers it.
 
 Each of the last three steps took about five times as long as the one
 before it, the last 35 seconds, so depth 12 is the least that covers the
-reverse-order case. A packet that reuses a slot after its window has
-wrapped lies beyond the depth. A full proof of the same task with ``abc pdr`` was
+reverse-order case. A packet whose sequence number is past its window, so that it
+reuses a slot, is reached within the depth, as the caught test bug
+``window_ignored`` shows. A full proof of the same task with ``abc pdr`` was
 tried and had settled one of its nine assertions when it was stopped after
 about five minutes, so no such task is part of ``make formal``.
 
@@ -1005,7 +1006,7 @@ added to the stream receiver harness.
      - The stream receiver places a packet at ``base + seq`` without the
        window mask, so a packet past the first round of a window smaller
        than the slots lands outside it.
-     - Caught in step 10 by ``slot_outside``, on the second packet of a
-       flow with a one-slot window. The port-side vectors alone did not
+     - Caught in step 10 by ``slot_outside``, on a packet whose sequence
+       number is past its window. The port-side vectors alone did not
        catch it within 12 steps, because the misplaced packet shows there
        only when a reader reaches its slot.
