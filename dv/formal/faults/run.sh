@@ -11,8 +11,22 @@ missed=0
 
 # Fault patch, proof file and the tasks it must fail
 faults=(
-  "credit_not_decremented cld_router packet"
+  "credit_not_decremented cld_router credit packet"
+  "lost_flit cld_router packet"
+  "wrong_escape_port cld_router packet"
 )
+
+# Keep only the faults named in FAULTS, when it is set
+if [ -n "${FAULTS:-}" ]; then
+  kept=()
+  for row in "${faults[@]}"; do
+    for name in $FAULTS; do
+      [ "${row%% *}" = "$name" ] && kept+=("$row")
+    done
+  done
+  faults=("${kept[@]}")
+  echo "[note] only $FAULTS"
+fi
 
 for row in "${faults[@]}"; do
   read -r fault proof tasks <<<"$row"
