@@ -8,7 +8,8 @@ module cld_router_formal
     parameter int unsigned NODE = 25,
     parameter int unsigned NEXT_NODE = 26,
     parameter int unsigned FAR_NODE = 0,
-    parameter int unsigned TRACK_FLITS = 5
+    parameter int unsigned TRACK_FLITS = 5,
+    parameter logic [cld_pkg::NumPorts-1:0] SENDERS = '1
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -107,6 +108,7 @@ module cld_router_formal
   logic             [NumPorts-1:0]                              wrong_route;
   logic             [NumPorts-1:0]                              track_bad;
   logic                                                         track_twice;
+  logic             [NumPorts-1:0]                              dropped;
 
   // Router state read by the checks
   // Every reference into the router is made in this block, so a renamed or moved signal is
@@ -150,6 +152,8 @@ module cld_router_formal
   cld_front_t    [NumPorts-1:0][ NumVcs-1:0]                 view_front;
   logic          [NumPorts-1:0][ NumVcs-1:0]                 view_buffered;
   logic          [NumPorts-1:0][ NumVcs-1:0]                 view_in_here;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_pop;
+  logic          [NumPorts-1:0][ NumVcs-1:0]                 view_sw_sink;
 
   assign table_view = u_router.u_route.table_q;
   assign copy_view = u_router.u_route.copy_q;
@@ -176,6 +180,8 @@ module cld_router_formal
   assign view_out_tail = u_router.u_switch.out_tail_q;
   assign view_read_flit = u_router.read_flit;
   assign view_switch_vc = u_router.u_switch.switch_vc_q;
+  assign view_pop = u_router.pop;
+  assign view_sw_sink = u_router.sw_sink;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_view
     assign view_in_valid[p] = u_router.gen_input[p].u_input.in_valid_q;
@@ -235,7 +241,7 @@ module cld_router_formal
       tag.seq = (in_tracked[p] && !head) ? track_in_q : '0;
       tag.dst = send_dst_i[p];
 
-      in_flit[p].valid = send_i[p] && Present[p] && vc < cld_vc_t'(NumVcs) &&
+      in_flit[p].valid = send_i[p] && Present[p] && SENDERS[p] && vc < cld_vc_t'(NumVcs) &&
           up_level[p][vc] < LevelWidth'(VcDepth);
       in_flit[p].vc = vc;
       in_flit[p].head = head;
@@ -467,6 +473,30 @@ module cld_router_formal
       end
     end
     track_twice = (hit & (hit - 1'b1)) != '0;
+  end
+
+  // Every flit taken from an input VC enters the crossbar unless it is sunk
+  logic [NumPorts-1:0] sunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sunk_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        sunk_q[p] <= |(view_pop[p] & view_sw_sink[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic selected;
+      selected = 1'b0;
+      for (int o = 0; o < NumPorts; o++) begin
+        selected |= view_select[o][p];
+      end
+      dropped[p] = view_return[p].valid && !sunk_q[p] && !selected;
+    end
   end
 
   // Relate the harness counters to the router state, so the credit proof is inductive
@@ -794,6 +824,27 @@ module cld_router_formal
     end
   end
 
+`ifdef COVER_REACH
+  // Reach a full VC buffer that the tracked packet crosses whole
+  logic track_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_full_q <= 1'b0;
+    end else if (track_on_q && !track_in_done_q &&
+                 view_level[track_port_q][track_vc_q] == InputLevelWidth'(VcDepth)) begin
+      track_full_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_ni) begin
+      cover (track_full_q && track_done && !track_sunk_q && track_in_q == SeqWidth'(TRACK_FLITS) &&
+             up_level[track_port_q][track_vc_q] == '0);
+    end
+  end
+`endif
+
   // Proved properties, chosen per task
   always_comb begin
     if (started_q && rst_ni) begin
@@ -803,6 +854,21 @@ module cld_router_formal
       assert (overflow == '0);
       assert (vc_range == '0);
       assert (grant_held == '0);
+`endif
+`ifdef ASSUME_CREDIT
+      // Take the credit properties and their invariants as given, because the credit task proves
+      // them for every reachable state
+      assume (credit_spare == '0);
+      assume (credit_high == '0);
+      assume (overflow == '0);
+      assume (vc_range == '0);
+      assume (grant_held == '0);
+      assume (input_count_bad == '0);
+      assume (output_count_bad == '0);
+      assume (slot_bad == '0);
+      assume (input_register_bad == '0);
+      assume (output_register_bad == '0);
+      assume (!rank_bad);
 `endif
 `ifdef CHECK_FRAME
       assert (interleave == '0);
@@ -817,9 +883,16 @@ module cld_router_formal
       assert (output_register_bad == '0);
       assert (!rank_bad);
 `endif
+`ifdef CHECK_PACKET_INVARIANTS
+      assert (frame_bad == '0);
+      assert (holder_bad == '0);
+      assert (chain_bad == '0);
+      assert (switch_bad == '0);
+`endif
 `ifdef CHECK_TRACK
       assert (track_bad == '0);
       assert (!track_twice);
+      assert (dropped == '0);
 `endif
 `ifdef CHECK_PROGRESS
       assert (slow_grant == '0);
@@ -859,6 +932,9 @@ module cld_router_formal
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !track_twice)
   else $error("cld_router_formal: tracked flit left by two ports at once");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped == '0)
+  else $error("cld_router_formal: flit taken from an input VC neither sent nor sunk");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) slow_grant == '0)
   else $error("cld_router_formal: head refused a ready output VC past the arbitration bound");
