@@ -15,9 +15,11 @@ packet: abc bmc3
 [script]
 credit: read_slang -D FORMAL -D CHECK_INVARIANTS -D CHECK_CREDIT cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_check_pkg.sv cld_vc_level.sv cld_grant_wait.sv cld_router_formal.sv --top cld_router_formal
 packet: read_slang -D FORMAL -D ASSUME_CREDIT -D CHECK_FRAME -D CHECK_TRACK -D CHECK_PROGRESS cld_pkg.sv cld_fifo.sv cld_arb_bank.sv cld_input_unit.sv cld_route.sv cld_vc_alloc.sv cld_sw_alloc_xbar.sv cld_router.sv cld_router_check_pkg.sv cld_vc_level.sv cld_grant_wait.sv cld_router_formal.sv --top cld_router_formal
-proc
+# The credit induction solves far faster on the model that prep optimizes first
+credit: prep -top cld_router_formal
 
-# Tie off the tables before any optimization, so it runs on the smaller design
+# Tie off the tables before any optimization of the bounded task, so it runs on the smaller design
+packet: proc
 script tables.ys
 opt_clean
 async2sync
