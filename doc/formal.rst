@@ -142,6 +142,9 @@ build, and that of the mesh simulation includes the router library of the
 harness. Before the table tie-off of the router proof and the router
 library of the mesh simulation, the stage took 1,077 s under the same
 conditions, 501 s of it in the mesh simulation.
+The router rows were taken before the ``packet`` task assumed the credit
+vectors. Its times after that change are under Proof tasks in the router
+section below. A whole ``.ci/run`` has not been repeated since.
 
 One router
 ----------
@@ -157,6 +160,9 @@ destination endpoint. The harness is the upstream sender of every input port
 and the downstream receiver of every output port, on all six VCs, in both
 classes and for every VC kind. It turns free inputs into legal link traffic,
 which has the same effect as assumptions on those inputs.
+The parameter ``SENDERS`` is a mask of the input ports that send, all of them
+by default. Every task of ``make formal`` keeps the default, and only the
+reach cover below narrows it.
 
 .. list-table:: Assumptions of the router harness
    :header-rows: 1
@@ -264,6 +270,11 @@ immediate assertion in the proof and by a concurrent assertion in Verilator.
    * - ``track_twice``
      - No two tracked flits leave in the same cycle.
      - ``packet``
+   * - ``dropped``
+     - Every flit taken from an input VC is selected to an output in the
+       cycle in which its credit is registered for return, unless it is sunk
+       as part of an unroutable packet.
+     - ``packet``
    * - ``slow_grant``
      - An escape or express head at the front of its VC, refused an output VC
        that is free and has a credit, is granted by the fifth such cycle
@@ -271,8 +282,8 @@ immediate assertion in the proof and by a concurrent assertion in Verilator.
        specification gives under VC allocation.
      - ``packet``
 
-The ``packet`` task asserts every vector above, the ``credit`` ones
-included.
+The ``packet`` task takes the ``credit`` vectors as assumptions, because the
+``credit`` task proves them (see below).
 
 Proof tasks
 ~~~~~~~~~~~
@@ -294,16 +305,64 @@ Proof tasks
      - ``bmc``, depth 6
      - Bounded proof, six steps from reset
 
-Both tasks and the harness simulation passed on the router with the
-stage-1 rework, and their times are in the table at the top of this
-document. Both tasks passed again after the unused table entries were tied
-to zero. Tying them to zero shrinks the model of the
-``packet`` task that ``abc bmc3`` unrolls from 10,280 registers and 197,924
-AND gates to 6,620 registers and 118,508 AND gates, and each step from
-65,000 to 42,000 solver variables.
+The ``credit`` task asserts the credit vectors and the invariants below and
+proves them for every reachable state. The ``packet`` task therefore takes
+the same vectors and invariants as assumptions (``ASSUME_CREDIT``) and
+asserts only the framing, routing, tracking and progress vectors. Because
+both tasks read the same harness with the same assumptions, this removes no
+reachable state, and it cuts the processor time of ``packet`` by more than
+half (see the table below).
+Note that a fault which breaks a credit invariant is then found by
+``credit`` alone, because the ``packet`` task no longer explores states that
+violate it.
 
-The credit proof is inductive with these invariants. Both tasks assert them
-beside the properties, so the bounded task also checks them from reset:
+The ``packet`` task finishes the processes (``proc``) and ties off the
+tables before any optimization, so every later pass works on the smaller
+design. ``read_slang`` already returns one flat module, so no ``flatten`` is
+needed. The ``credit`` task keeps ``prep`` ahead of the tie-off, because its
+induction step on the model without it had not finished after fifteen
+minutes, against 110 s of processor time for the whole task with it.
+Tying off the unused entries shrinks the model that ``abc bmc3`` unrolls
+from 10,280 registers and 197,924 AND gates to 6,620 registers and 118,508
+AND gates, and each step from 65,000 to 42,000 solver variables. The
+current ``packet`` model has 6,145 registers and 112,393 AND gates.
+
+.. list-table:: Times of the router formal jobs on two cores
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Task or simulation
+     - Wall before
+     - Processor before
+     - Wall after
+     - Processor after
+   * - ``formal/cld_router/credit``
+     - 142 s
+     - 105 s
+     - 215 s
+     - 103 s
+   * - ``formal/cld_router/packet``
+     - 395 s
+     - 330 s
+     - 286 s
+     - 135 s
+   * - ``formal/sim/cld_router_formal_tb``
+     - 90 s
+     - 61 s
+     - 102 s
+     - 59 s
+
+The times come from two runs of ``make formal`` limited to the router
+folder (``FORMAL_FOLDERS=dv/formal``, ``FORMAL_JOBS=2``, ``taskset -c 0,1``),
+one before and one after the changes above, while layout, synthesis and
+other proof runs used the rest of the machine. The router folder took 395 s
+as a whole before the changes and 317 s after them. In the later run, step
+4 of ``packet`` took 20 s of solver time and step 5 took 144 s. Under
+heavier load the same ``packet`` task took 195 s of processor time, so the
+figures vary by about a third with the load.
+
+The credit proof is inductive with these invariants, which the ``credit``
+task asserts and the ``packet`` task assumes:
 
 - The flits sent on an input VC and not yet credited, at most four, equal
   the flits in its input register and buffer. The buffer level still counts
@@ -325,15 +384,68 @@ beside the properties, so the bounded task also checks them from reset:
 - The registered credit ranking of port selection is a strict order, except
   in the first cycle after reset, when every input VC is still empty.
 
-The depth of the bounded task is what fits the time of ``make formal``. In
-these runs each added step cost about five times the one before it, so seven
-steps would take well over ten minutes. Six steps let a head sent in the
-first step after reset reach the output link in the fourth, and a two-flit
-packet cross whole. They do not reach a full VC buffer, nor a five-flit packet crossing it
-with its credits back, which need about 14 steps, so the delivery, routing
-and progress properties are not proved to the depth the requirements ask
-for. The planted faults below show the cost: a lost body flit is not found
-within six steps.
+Depth of the bounded task
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Six steps let a head sent in the first step after reset reach the output
+link in the fourth, and a two-flit packet cross whole. A full VC buffer with
+a five-flit packet across it and its credits back needs depth 13. The cover
+task ``dv/formal/reach/cld_router_reach.sby`` shows this. It lets only the
+north and local ports send (``SENDERS``), assumes the credit vectors like
+``packet``, and reaches in step 12 a state in which the tracked five-flit
+packet has left whole, its input VC buffer held four flits on the way, and
+every credit of that VC is back. It is not part of ``make formal``, and you
+run it by hand with ``sby -f -d build/formal_reach
+dv/formal/reach/cld_router_reach.sby`` from the repository root. It took
+93 s of processor time. The bounded proof stops well short of depth 13, so
+the delivery, routing and progress properties are not proved to the depth
+that the requirements ask for. The planted faults below show the cost: a
+lost body flit is not found within six steps.
+
+Each added step costs seven to fifteen times the one before it, and the
+solver, not the Yosys front end, takes most of the time. The front end
+(read, table tie-off, model preparation and AIG export) takes about 83 s of
+processor time, and the script change above saves only about 3 s of it. The
+table gives the solver time of each step of ``abc bmc3``. Step 5 is the last
+step of depth 6.
+
+.. list-table:: Solver time per step of the bounded router proof
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Senders and credit vectors
+     - Step 3
+     - Step 4
+     - Step 5
+     - Step 6
+   * - Every port, asserted (the former ``packet``)
+     - 10 s
+     - 134 s
+     - unfinished after 840 s
+     - not run
+   * - Every port, assumed (``packet``)
+     - 1 s
+     - 38 s
+     - 303 s
+     - not run
+   * - North and local ports, asserted
+     - 2 s
+     - 80 s
+     - stopped
+     - not run
+   * - North and local ports, assumed
+     - 1 s
+     - 7 s
+     - 110 s
+     - unfinished after 600 s
+
+These are wall times on a machine on which each solver got between a
+quarter and a third of a core, so only their ratios carry over. On the
+two-sender model with the credit vectors assumed, ``smtbmc yices`` had not
+finished step 5 after seven minutes. Depth 13 is therefore out of reach of
+a bounded proof of this harness within the time of ``make formal``, and
+depth 6 is the deepest that fits. Fewer senders make each step cheaper but do not slow its growth, so a
+two-sender task would not fit a deeper step either.
 
 A full proof of the interleaving and routing properties was tried with more
 invariants: the flits of every input VC, oldest first, form packets that
@@ -344,9 +456,14 @@ each busy output VC has exactly one holder, the head and tail marks of the
 flits in flight agree with the downstream packet state, and a head in a
 crossbar input has a permitted output and the next router's route. With
 these, k-induction at k = 1 with bitwuzla and at k = 2 with yices ran for
-more than ten minutes without an answer and was stopped, so no such task is
-part of ``make formal``. The invariants stay in the harness and are checked by
-concurrent assertions in its simulation.
+more than ten minutes without an answer and was stopped. With the credit
+vectors and their invariants assumed, as in ``packet``, and these invariants
+asserted (``CHECK_PACKET_INVARIANTS``), k-induction at k = 2 with yices
+passed its base case but had not finished the induction step after fifteen
+minutes, and ``abc pdr`` had proved none of the properties after two frames.
+Both were stopped, so no such task is part of ``make formal``. The
+invariants stay in the harness and are checked by concurrent assertions in
+its simulation.
 
 Simulation of the same properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -385,9 +502,15 @@ Planted faults
 Each task was run once against deliberate test bugs, each applied to a copy
 of the sources by ``dv/formal/faults/run.sh``, which you run by hand. The
 patches in ``dv/formal/faults`` are these planted faults. They are never
-applied to the design, and the script is not part of ``make formal``. A
-fault counts as caught when the task ends in FAIL, or in an undecided
-induction with a counterexample to the induction step.
+applied to the design, and the script is not part of ``make formal``. It
+runs every row of its list, or only the faults named in ``FAULTS``, and
+exits non-zero when a fault is not caught. A fault counts as caught when the
+task ends in FAIL, or in an undecided induction with a counterexample to the
+induction step.
+
+The results below were taken on the current router, with the front
+register of stage 1 and the tables tied off, and with the tasks as they
+are described above.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -400,34 +523,34 @@ induction with a counterexample to the induction step.
    * - ``credit_not_decremented``
      - ``cld_vc_alloc`` keeps the credit count when a flit is sent.
      - ``credit``
-     - Proof fails: the induction step breaks the output credit invariant.
-       The base case, two steps deep, is too short to show it.
+     - Caught. The induction step breaks the output credit invariant
+       (``output_count_bad``). The base case, two steps deep, is too short
+       to show it.
    * - ``credit_not_decremented``
      - Same fault
      - ``packet``
-     - Counterexample at step 4, output credit invariant
+     - Not caught. The task passed, because it assumes the output credit
+       invariant that the fault breaks.
    * - ``wrong_escape_port``
      - ``cld_route`` gives a head from the tile or the region the escape port
        of the other class.
      - ``packet``
-     - Counterexample at step 4, ``wrong_port``
+     - Caught at step 4 by ``wrong_port``
    * - ``lost_flit``
      - ``cld_sw_alloc_xbar`` pops a flit that won its input but lost the
        output port.
      - ``packet``
-     - Not caught. The task passed. A lost body flit shows only when a later
-       flit of its packet reaches the output, which takes more than six steps.
+     - Caught at step 4 by ``dropped``
 
-The missed ``lost_flit`` fault shows the limit of the bounded task, and it is
-listed as a known issue. The results above are from runs after the stage-1
-rework. ``credit_not_decremented`` now re-points to the delayed credit
-charge of ``cld_vc_alloc``, so its counterexample in ``packet`` comes one
-step later than before. ``dv/formal/faults/run.sh`` runs only the
-``credit_not_decremented`` row against ``packet``, and the other rows were
-run by hand with the same commands. These rows were taken before the unused
-table entries were tied to zero, and they have not been run again since.
-The tie-off removes only entries that no head reads, but the results and
-the steps at which the faults are caught have not been confirmed on it.
+Before the ``packet`` task assumed the credit vectors, the same faults were
+run against it on the same router. ``credit_not_decremented`` was then
+caught at step 4 by ``output_count_bad``, ``wrong_escape_port`` at step 4 by
+``wrong_port``, and ``lost_flit`` was not caught, because a lost body flit
+shows in the tracked packet only when a later flit of its packet reaches
+the output, which takes more than six steps. It was not caught either with
+the credit vectors assumed and without ``dropped``. The ``dropped`` vector
+was added for that reason. It checks the step from the input buffer to the crossbar
+directly, so a flit lost there is found within the depth.
 
 Reading the design
 ~~~~~~~~~~~~~~~~~~
@@ -451,9 +574,16 @@ Not covered
 ~~~~~~~~~~~
 
 - Delivery exactly once, interleaving, routing and the arbitration bound are
-  proved for six steps from reset only (see above). Within six steps a head
-  can wait at most a few cycles, so ``slow_grant`` never comes near its bound
-  in the proof, and the bound is checked only in simulation.
+  proved for six steps from reset only, against the depth of 13 that a full
+  VC buffer with a five-flit packet across it needs (see above). Within six
+  steps a head can wait at most a few cycles, so ``slow_grant`` never comes
+  near its bound in the proof, and the bound is checked only in simulation.
+- ``dropped`` checks only the step from the input buffer to the crossbar.
+  Elsewhere, a lost body flit shows in the tracked packet only past the
+  depth, unless it also breaks a credit invariant.
+- The ``packet`` task rests on the ``credit`` proof for the credit vectors
+  and invariants that it assumes. A fault that breaks them passes
+  ``packet`` and is found by ``credit`` alone.
 - The arbitration bound covers escape and express heads. An adaptive head
   may change its requested port every cycle and has no bound.
 - The tables are constant during traffic. Writes over the configuration
