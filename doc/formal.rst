@@ -397,7 +397,7 @@ packet has left whole, its input VC buffer held four flits on the way, and
 every credit of that VC is back. It is not part of ``make formal``, and you
 run it by hand with ``sby -f -d build/formal_reach
 dv/formal/reach/cld_router_reach.sby`` from the repository root. It took
-93 s of processor time. The bounded proof stops well short of depth 13, so
+89 s of processor time. The bounded proof stops well short of depth 13, so
 the delivery, routing and progress properties are not proved to the depth
 that the requirements ask for. The planted faults below show the cost: a
 lost body flit is not found within six steps.
