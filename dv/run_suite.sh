@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Build and run testbenches listed by folder name under dv/
 set -u -o pipefail
+# shellcheck source=dv/common/build.sh
+source "$(dirname "$0")/common/build.sh"
 
 build_root=${BUILD_ROOT:-build}
 mkdir -p "$build_root"
@@ -25,52 +27,14 @@ failures=()
 # Compile the generated C++ at -O1 rather than the default -Os, which takes
 # about 1.7 times as long on the router and interface code
 opt_level=${OPT_FAST:--O1}
-make_flags=""
+make_flags="OPT_FAST=$opt_level"
 
-# Compile the Verilator runtime and the C models once for every testbench of
-# a run through ccache, when it is installed. The generated model code differs
-# between testbenches and rarely hits.
-if [ "${USE_CCACHE:-1}" = 1 ] && command -v ccache >/dev/null 2>&1; then
-  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build_root" && pwd)/ccache}
-  export CCACHE_SLOPPINESS=pch_defines,time_macros
-  # Take the dependencies from the compiler's -MMD output, so that a miss
-  # costs no extra preprocessor run
-  export CCACHE_DEPEND=1
-  make_flags+=" OBJCACHE=ccache"
-fi
-
-# Set cpu_seconds to the processor time, user plus system, that the finished
-# children of this shell have taken. The builtin reports only on the shell it
-# runs in, so it must not run in a command substitution.
-children_cpu() {
-  times >"$1"
-  cpu_seconds=$(awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
-                     END { printf "%.0f", total }' "$1")
-}
+# Share one compiler cache between the testbenches of a run
+use_ccache "$(cd "$build_root" && pwd)/ccache"
 
 # Tell whether a bench collects line and branch coverage
 covered() {
   [ "$coverage" = 1 ] && grep -qx "$1" <(sed -e 's/#.*//' -e 's/[[:space:]]//g' dv/coverage/benches.txt)
-}
-
-# Give regenerated files whose text did not change their old timestamps, so
-# that make recompiles only what a source edit touched. Verilator rewrites
-# every output file on each run.
-keep_unchanged() {
-  local dir=$1 file name dep
-  for file in "$dir"/previous/*; do
-    [ -e "$file" ] || continue
-    name=${file##*/}
-    if cmp -s "$file" "$dir/$name"; then
-      touch -r "$file" "$dir/$name"
-    elif [ ! -e "$dir/$name" ]; then
-      # Drop the objects that depended on a file Verilator no longer writes
-      for dep in $(grep -l -F "$name" "$dir"/*.d 2>/dev/null); do
-        rm -f "$dep" "${dep%.d}.o" "${dep%.d}.gch"
-      done
-    fi
-  done
-  rm -rf "$dir/previous"
 }
 
 # Print a Verilator file list with the lists it names expanded in place
@@ -107,24 +71,10 @@ build_library() {
     rm -f "$dir/stamp"
     echo "[library] $module ($config)"
 
-    # Set the previous output aside for keep_unchanged
-    rm -rf "$dir/previous"
-    mkdir -p "$dir/previous"
-    find "$dir" -maxdepth 1 -type f \( -name 'V*.cpp' -o -name 'V*.h' -o -name 'V*.mk' \
-      -o -name "${module}_prot.*" \) -exec mv -t "$dir/previous" {} +
-
-    if ! verilator --cc --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
-        -Wno-style --lib-create "${module}_prot" --top-module "${module}_lib" "${define[@]}" \
-        "${coverage_flags[@]}" \
-        -f "$rtl_list" "dv/lib/${module}_lib.sv" -Mdir "$dir" >"$dir/build.log" 2>&1; then
-      tail -n 30 "$dir/build.log"
-      exit 1
-    fi
-    keep_unchanged "$dir"
-    # shellcheck disable=SC2086
-    if ! make -C "$dir" -f "V${module}_lib.mk" -j "$jobs" $make_flags OPT_FAST="$opt_level" \
-        "lib${module}_prot.a" \
-        >>"$dir/build.log" 2>&1; then
+    : >"$dir/build.log"
+    if ! verilate_library "$dir" "${module}_lib" "${module}_prot" "$dir/build.log" "$jobs" \
+        --x-initial unique --x-assign unique "${define[@]}" "${coverage_flags[@]}" \
+        -f "$rtl_list" "dv/lib/${module}_lib.sv"; then
       tail -n 30 "$dir/build.log"
       exit 1
     fi
@@ -186,10 +136,7 @@ build_tb() {
   local verilate_start=$SECONDS
 
   # Set the previous output aside for keep_unchanged
-  rm -rf "$dir/previous"
-  mkdir -p "$dir/previous"
-  find "$dir" -maxdepth 1 -type f \( -name 'Vtb*.cpp' -o -name 'Vtb*.h' -o -name 'Vtb*.mk' \) \
-    -exec mv -t "$dir/previous" {} +
+  set_aside "$dir" -name 'Vtb*.cpp' -o -name 'Vtb*.h' -o -name 'Vtb*.mk'
 
   # Keep $fatal at elaboration an error, because -Wno-fatal would otherwise
   # let a library shell with the wrong parameters build
@@ -227,7 +174,7 @@ build_tb() {
     { echo "$opt_level"; cat "$dir/stimulus.mk"; } >"$dir/level"
   fi
   # shellcheck disable=SC2086
-  if ! make -C "$dir" -f Vtb.mk -f stimulus.mk -j "$jobs" $make_flags OPT_FAST="$opt_level" \
+  if ! make -C "$dir" -f Vtb.mk -f stimulus.mk -j "$jobs" $make_flags \
       >>"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1

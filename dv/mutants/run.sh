@@ -8,17 +8,8 @@ main_build=$(realpath -m "${BUILD_ROOT:-build}")
 root="$main_build/mutants"
 parallel=${MUTANT_PARALLEL:-4}
 
-# Set cpu_seconds to the processor time, user plus system, of the finished
-# children of this shell. The builtin describes only the shell it runs in, so
-# it must not run in a pipe or command substitution.
-children_cpu() {
-  local file
-  file=$(mktemp)
-  times >"$file"
-  cpu_seconds=$(awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
-                     END { printf "%.0f", total }' "$file")
-  rm -f "$file"
-}
+# shellcheck source=dv/common/build.sh
+source "$(dirname "$0")/../common/build.sh"
 
 # Run one row; print one result line
 run_row() {
@@ -51,7 +42,8 @@ run_row() {
 
   # Run the named test on the copy
   output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS="${JOBS:-2}" dv/run_suite.sh "$tb" 2>&1)
-  children_cpu
+  children_cpu "$work.times"
+  rm -f "$work.times"
   took="$((SECONDS - start)) s, $cpu_seconds s of processor time"
   if grep -q "build failed" <<<"$output"; then
     echo "[BROKEN] $id: mutant does not build ($took)"
