@@ -29,7 +29,6 @@ failures=()
 opt_level=${OPT_FAST:--O1}
 make_flags="OPT_FAST=$opt_level"
 
-# Share one compiler cache between the testbenches of a run
 use_ccache "$(cd "$build_root" && pwd)/ccache"
 
 # Tell whether a bench collects line and branch coverage
@@ -157,12 +156,14 @@ build_tb() {
   # as fast at -O0 and runs only between clock edges. The files read the
   # header itself, because the precompiled one is optimized.
   : >"$dir/stimulus.mk"
+  local apart=()
   if [ "$opt_level" != -O0 ]; then
     for file in "$dir"/Vtb*.cpp; do
       [ "$(awk '/^VlCoroutine .*___eval_initial__.*\{$/ { start = NR }
                  /^}$/ && start { if (NR - start > longest) longest = NR - start; start = 0 }
                  END { print longest + 0 }' "$file")" -gt 5000 ] || continue
       name=$(basename "$file" .cpp)
+      apart+=("$name")
       printf '%s.o: override OPT_FAST = -O0\n%s.o: override VK_PCH_I_FAST = -include Vtb__pch.h\n' \
         "$name" "$name" >>"$dir/stimulus.mk"
     done
@@ -173,8 +174,10 @@ build_tb() {
     rm -f "$dir"/*.o "$dir"/*.gch "$dir"/*.a
     { echo "$opt_level"; cat "$dir/stimulus.mk"; } >"$dir/level"
   fi
+  # Compile the generated code from a few gathered files
+  gather_sources "$dir" Vtb_classes.mk "${apart[@]}"
   # shellcheck disable=SC2086
-  if ! make -C "$dir" -f Vtb.mk -f stimulus.mk -j "$jobs" $make_flags \
+  if ! make -C "$dir" -f Vtb.mk -f stimulus.mk -j "$jobs" $make_flags "${gather_flags[@]}" \
       >>"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     return 1

@@ -58,7 +58,8 @@ keep_unchanged() {
 # Verilate one module as a protected library and build its archive. The
 # arguments are the output folder, the library's top module, the protected
 # name, the log, the compile jobs and then the remaining Verilator options.
-# Uses make_flags.
+# Uses make_flags. The archive leaves out the Verilator runtime, which the
+# program that links the library compiles itself.
 verilate_library() {
   local dir=$1 top=$2 prot=$3 log=$4 jobs=$5
   shift 5
@@ -67,6 +68,102 @@ verilate_library() {
   verilator --cc --assert -Wno-fatal -Wno-lint -Wno-style --lib-create "$prot" --top-module "$top" \
     "$@" -Mdir "$dir" >>"$log" 2>&1 || return 1
   keep_unchanged "$dir"
+  gather_sources "$dir" "V${top}_classes.mk"
   # shellcheck disable=SC2086
-  make -C "$dir" -f "V$top.mk" -j "$jobs" $make_flags "lib$prot.a" >>"$log" 2>&1
+  make -C "$dir" -f "V$top.mk" -j "$jobs" $make_flags "${gather_flags[@]}" VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+    "lib$prot.a" >>"$log" 2>&1
+}
+
+# Print the names that a Verilator class makefile lists under one variable
+class_list() {
+  awk -v name="$2" '$1 == name && $2 == "+=" { on = 1; next }
+                    on && NF == 0 { on = 0 }
+                    on && $1 != "\\" { print $1 }' "$1"
+}
+
+# Write a file that includes the listed generated files, keeping the old
+# timestamp when the text is the same
+write_includes() {
+  local file=$1 name
+  shift
+  for name in "$@"; do echo "#include \"$name.cpp\""; done >"$file.new"
+  if cmp -s "$file.new" "$file"; then rm -f "$file.new"; else mv "$file.new" "$file"; fi
+}
+
+# Gather the generated C++ of a Verilator output folder into fewer files and
+# set gather_flags to the make variables that compile those instead. Every
+# generated file reads the whole model header, which takes one to two
+# seconds of compile time, so a build of many small files spends about half
+# of its compile time there. The files of one module stay together and apart
+# from other large modules, so that a change to one module recompiles about
+# as much code as before. The arguments are the folder, the class makefile
+# and the fast classes to keep apart.
+gather_sources() {
+  local dir=$1 classes=$2 keep=" ${*:3} " name fast=() slow=() apart=()
+  for name in $(class_list "$dir/$classes" VM_CLASSES_FAST) $(class_list "$dir/$classes" VM_SUPPORT_FAST); do
+    case "$keep" in
+      *" $name "*) apart+=("$name") ;;
+      *) fast+=("$name") ;;
+    esac
+  done
+  for name in $(class_list "$dir/$classes" VM_CLASSES_SLOW) $(class_list "$dir/$classes" VM_SUPPORT_SLOW); do
+    slow+=("$name")
+  done
+  gather_kind "$dir" fast "${fast[@]}"
+  gather_flags=("VM_CLASSES_FAST=${gathered[*]} ${apart[*]}")
+  gather_kind "$dir" slow "${slow[@]}"
+  gather_flags+=("VM_CLASSES_SLOW=${gathered[*]}" "VM_SUPPORT_FAST=" "VM_SUPPORT_SLOW=")
+}
+
+# Write the gathered files of one kind and list their names in gathered.
+# A module of at least a megabyte of code gets files of its own, of up to
+# four megabytes each, and the smaller modules share files.
+gather_kind() {
+  local dir=$1 kind=$2 name module size run_size=0 small_size=0 index=0
+  local order=() run=() small=()
+  local -A module_of module_size
+  shift 2
+  gathered=()
+  for name in "$@"; do
+    module=$(sed -E 's/(__[0-9]+)?(__Slow)?$//' <<<"$name")
+    module_of[$name]=$module
+    size=$(stat -c %s "$dir/$name.cpp")
+    [ -n "${module_size[$module]:-}" ] || order+=("$module")
+    module_size[$module]=$((${module_size[$module]:-0} + size))
+  done
+  for module in "${order[@]}"; do
+    if [ "${module_size[$module]}" -lt 1000000 ]; then
+      for name in "$@"; do
+        [ "${module_of[$name]}" = "$module" ] && small+=("$name")
+      done
+      small_size=$((small_size + module_size[$module]))
+      [ "$small_size" -lt 4000000 ] && continue
+      gather_run "${small[@]}"
+      small=()
+      small_size=0
+      continue
+    fi
+    run=()
+    run_size=0
+    for name in "$@"; do
+      [ "${module_of[$name]}" = "$module" ] || continue
+      size=$(stat -c %s "$dir/$name.cpp")
+      if [ ${#run[@]} -gt 0 ] && [ $((run_size + size)) -gt 4000000 ]; then
+        gather_run "${run[@]}"
+        run=()
+        run_size=0
+      fi
+      run+=("$name")
+      run_size=$((run_size + size))
+    done
+    gather_run "${run[@]}"
+  done
+  [ ${#small[@]} -eq 0 ] || gather_run "${small[@]}"
+}
+
+# Write the next gathered file of gather_kind
+gather_run() {
+  write_includes "$dir/gathered_${kind}_$index.cpp" "$@"
+  gathered+=("gathered_${kind}_$index")
+  index=$((index + 1))
 }
