@@ -63,9 +63,23 @@ run_row() {
 export -f run_row children_cpu
 export root main_build enabled MUTANT_ONLY
 
+# Print the table rows, those whose testbench has the most generated code
+# first, so that the longest rebuilds do not run alone at the end
+order_rows() {
+  local row test tb
+  local -A code_size
+  while IFS= read -r row; do
+    test=$(cut -f7 <<<"$row")
+    tb=${test%%/*}
+    [ -n "${code_size[$tb]:-}" ] ||
+      code_size[$tb]=$(cat "$main_build/$tb"/*.cpp 2>/dev/null | wc -c)
+    printf '%s\t%s\n' "${code_size[$tb]}" "$row"
+  done < <(tail -n +2 "$table") | sort -s -t $'\t' -k1,1nr | cut -f2-
+}
+
 mkdir -p "$root"
 # Print each result as its row ends, then all of them by outcome
-tail -n +2 "$table" | tr '\n' '\0' |
+order_rows | tr '\n' '\0' |
   xargs -0 -P "$parallel" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a row <<<"$1"; run_row "${row[@]}"' _ {} |
   tee "$root/results.txt"
 results=$(cat "$root/results.txt")
