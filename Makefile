@@ -27,11 +27,16 @@ all: lint test elab
 # Lint every shipped build with Verilator and slang; the top module is the file stem.
 # Verilator runs without its data-flow optimizer, which takes about a third of the
 # lint time and would clear a loop through a vector's own bits without a warning.
+# A lint-only run still takes the model through the whole optimizer, so the passes
+# that only shrink the model are turned off too. Each of them can only remove a
+# dependency or a statement, so every loop the scheduler would report is still seen.
+LINT_NO_OPT = -fno-dfg -fno-combine -fno-subst -fno-localize -fno-reorder -fno-life -fno-life-post \
+  -fno-expand -fno-table -fno-merge-cond -fno-reloop
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	@echo "[lint] verilator -Wall -fno-dfg rtl/$*.f"
-	@start=$$SECONDS; verilator --lint-only -Wall -fno-dfg rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
+	@echo "[lint] verilator -Wall $(LINT_NO_OPT) rtl/$*.f"
+	@start=$$SECONDS; verilator --lint-only -Wall $(LINT_NO_OPT) rtl/lint_waivers.vlt -f rtl/$*.f --top-module $* && \
 	  echo "[lint] verilator $* clean in $$((SECONDS - start)) s"
 	@echo "[lint] slang rtl/$*.f"
 	@start=$$SECONDS; slang --quiet -f rtl/$*.f --top $* && \
