@@ -144,6 +144,12 @@ these modules cannot be traced, so you set ``USE_LIBRARIES=0`` to build a
 folder from the RTL alone. ``make lint`` and ``make elab`` always read the
 RTL.
 
+Every file that Verilator writes reads the whole model header, which takes one
+to two seconds to compile. Each library and testbench is therefore compiled
+from a few files that include the generated ones, one file per module of a
+megabyte or more of code and one for the smaller modules together, so that a
+change to one module recompiles about as much code as it would file by file.
+
 A passing test writes its coverage data itself, through
 ``cld_coverage_save`` in ``dv/common/cld_coverage.cpp``, just before
 ``$finish``. The final block of each library wrapper deletes its library
@@ -298,8 +304,11 @@ child), and 7 and 33 and 12 and 3 (the whole mesh). In the 4x4 builds they are
        phase in each of the first ten cycles after the release: a global
        read, a PATIENCE write and read-back, or reads of an interface
        register of the farthest corner node. Each must complete with the
-       reset value or the written value. The tables are then reloaded and the
-       corner tiles carry traffic.
+       reset value or the written value, and the table entry of that node
+       for node 0 must read zero. The memory build writes that entry before
+       the first reset and loads the tables only after the last, and the
+       stream build reloads its tables after the resets. The corner tiles then
+       carry traffic.
 
 Cover points
 ------------

@@ -963,6 +963,12 @@ module cld_top_tb;
       cld_burst b;
       corners = corner_nodes();
       far_node = corners[corners.size()-1];
+
+      // Give the entry that the first reset must clear a value
+      drain();
+      reg_write(node_reg(far_node, OffsetTable), 32'h5a5);
+      reg_check(node_reg(far_node, OffsetTable), 32'h5a5, 32'hfff);
+      resume();
       for (int delay = 0; delay < 10; delay++) begin
         step($sformatf("network reset, APB setup %0d cycles after its release", delay));
         @(negedge clk_noc);
@@ -1472,7 +1478,9 @@ module cld_top_tb;
         test_registers();
         finish_test();
       end
-      bring_up();
+      // Leave the table load of cfg_reset_access until after its network
+      // resets, which clear the tables
+      if (test_name != "cfg_reset_access") bring_up();
       set_tile_delays(gap_pct, stall_pct);
 
       case (test_name)
