@@ -146,9 +146,10 @@ RTL.
 
 Every file that Verilator writes reads the whole model header, which takes one
 to two seconds to compile. Each library and testbench is therefore compiled
-from a few files that include the generated ones, one file per module of a
-megabyte or more of code and one for the smaller modules together, so that a
-change to one module recompiles about as much code as it would file by file.
+from a few files that include the generated ones. A module of a megabyte or
+more of code gets files of its own of up to 1.5 MB, and the smaller modules
+share files, so that a change to one module recompiles about as much code as
+it would file by file.
 
 A passing test writes its coverage data itself, through
 ``cld_coverage_save`` in ``dv/common/cld_coverage.cpp``, just before

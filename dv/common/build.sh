@@ -117,7 +117,10 @@ gather_sources() {
 
 # Write the gathered files of one kind and list their names in gathered.
 # A module of at least a megabyte of code gets files of its own, of up to
-# four megabytes each, and the smaller modules share files.
+# one and a half megabytes each, and the smaller modules share files of up to
+# four megabytes. Where Verilator has inlined the design into the testbench
+# module, the smaller files keep the recompile of a one-line change close to
+# that of the single generated files.
 gather_kind() {
   local dir=$1 kind=$2 name module size run_size=0 small_size=0 index=0
   local order=() run=() small=()
@@ -148,7 +151,7 @@ gather_kind() {
     for name in "$@"; do
       [ "${module_of[$name]}" = "$module" ] || continue
       size=$(stat -c %s "$dir/$name.cpp")
-      if [ ${#run[@]} -gt 0 ] && [ $((run_size + size)) -gt 4000000 ]; then
+      if [ ${#run[@]} -gt 0 ] && [ $((run_size + size)) -gt 1500000 ]; then
         gather_run "${run[@]}"
         run=()
         run_size=0
