@@ -3,6 +3,8 @@
 set -u -o pipefail
 
 cd "$(dirname "$0")/../.."
+# shellcheck source=dv/common/build.sh
+source dv/common/build.sh
 build_root=${BUILD_ROOT:-build}/formal
 jobs=${FORMAL_JOBS:-$(nproc)}
 task_timeout=${TASK_TIMEOUT:-1200}
@@ -16,12 +18,7 @@ build_root=$(cd "$build_root" && pwd)
 
 # Compile the Verilator runtime once for all simulations through ccache, when it is installed
 make_flags="OPT_FAST=$opt_level OPT_SLOW=$opt_level OPT_GLOBAL=$opt_level"
-if [ "${USE_CCACHE:-1}" = 1 ] && command -v ccache >/dev/null 2>&1; then
-  export CCACHE_DIR=${CCACHE_DIR:-$build_root/ccache}
-  export CCACHE_SLOPPINESS=pch_defines,time_macros
-  export CCACHE_DEPEND=1
-  make_flags+=" OBJCACHE=ccache"
-fi
+use_ccache "$build_root/ccache"
 passed=0
 failed=0
 total_start=$SECONDS
@@ -45,12 +42,10 @@ for tool in sby yosys verilator timeout; do
   fi
 done
 
-# Write the processor time, user plus system, of the finished children of this shell
-# The builtin reports only on the shell it runs in, so it must not run in a command substitution.
-children_cpu() {
-  times >"$1.times"
-  awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
-       END { printf "%.0f\n", total }' "$1.times" >"$1"
+# Write the processor time of the finished children of this shell to a file
+cpu_to_file() {
+  children_cpu "$1.times"
+  echo "$cpu_seconds" >"$1"
   rm -f "$1.times"
 }
 
@@ -61,7 +56,7 @@ run_task() {
   # shellcheck disable=SC2086
   timeout "$task_timeout" sby -f -d "$dir" "$sby_file" $task >"$log" 2>&1
   echo $((SECONDS - start)) >"$dir.seconds"
-  children_cpu "$dir.cpu"
+  cpu_to_file "$dir.cpu"
 }
 
 # Build one library of a folder and add its wrapper and archive to the sources of a simulation
@@ -71,10 +66,7 @@ build_library() {
   local folder=$1 library=$2 file_list=$3 library_dir=$4 log=$5
   local prot=${library%_lib}_prot
   echo "[library] $library" >>"$log"
-  verilator --cc --assert -Wno-fatal -Wno-lint -Wno-style --lib-create "$prot" \
-    --top-module "$library" -f "$folder/$file_list" -Mdir "$library_dir" >>"$log" 2>&1 &&
-    # shellcheck disable=SC2086
-    make -C "$library_dir" -f "V$library.mk" $make_flags "lib$prot.a" >>"$log" 2>&1 &&
+  verilate_library "$library_dir" "$library" "$prot" "$log" 1 -f "$folder/$file_list" &&
     library_sources+=("$library_dir/$prot.sv" "$library_dir/lib$prot.a")
 }
 
@@ -109,7 +101,7 @@ run_sim() {
   fi
   build_seconds=$((SECONDS - start))
   timeout "$sim_timeout" "$sim_dir/Vtb" +verilator+seed+1 "$@" >"$sim_dir/run.log" 2>&1 || rc=$?
-  children_cpu "$sim_dir/cpu"
+  cpu_to_file "$sim_dir/cpu"
   if [ "$rc" -eq 0 ] && tail -n 5 "$sim_dir/run.log" | grep -qw PASS &&
       ! grep -q "%Error" "$sim_dir/run.log"; then
     echo "pass $((SECONDS - start)) s, $(cat "$sim_dir/cpu") s of processor time, build $build_seconds s" \
