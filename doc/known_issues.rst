@@ -109,13 +109,17 @@ Features not yet built
 
 - The router proof of exactly-once delivery, interleaving, table-following
   routes and the arbitration bound is bounded at six steps from reset
-  (``make formal``). That is short of a full VC buffer and a five-flit packet
-  with its credits back, and a deliberate lost-flit fault is not caught by
-  it. Only the credit properties have a full proof (k-induction).
+  (``make formal``). A full VC buffer with a five-flit packet across it and
+  its credits back needs depth 13, which the router reach cover
+  (``dv/formal/reach``, run by hand) reaches in step 12. Each added step
+  costs seven to fifteen times the one before it. Only the credit properties
+  have a full proof (k-induction). k-induction and abc pdr of the framing
+  properties did not finish.
 - The 3x3 mesh proof is bounded at depth 6, which reaches the first hop. The
   crossing around the region under contention and the delivery bound are
-  checked only in the Verilator run of the same harness, and the mesh proof
-  misses the credit-not-decremented and lost-body-flit deliberate test bugs.
+  checked only in the Verilator run of the same harness. Depth 8 of the free
+  task, and depth 30 of a delivery setting even with two sources, did not
+  finish, because each step costs four to thirty times the one before it.
 - The reorder buffer proof is bounded at depth 9, and two network chunks of
   one ID that answer in reverse order reach R only after that depth.
   Registers without a reset start at zero in both interface and mesh
@@ -124,9 +128,7 @@ Features not yet built
   needs depth 12, and neither that depth nor abc pdr finished in three to
   four minutes.
 - The stream receiver proof runs at two flows and four slots and is bounded
-  at depth 12. A packet placed outside its window (deliberate test bug
-  ``window_ignored``) is not caught within that depth, there is no bounded
-  delivery check, and the proof holds the endpoint-side reset and the
+  at depth 12. There is no bounded delivery check, and the proof holds the endpoint-side reset and the
   sequence-number writes low. A full proof with abc pdr settled one of nine
   properties in five minutes and was stopped. ``cld_ni_axi_init`` is not in
   the mesh harness, because the mesh proof stops at depth 6.
@@ -142,8 +144,18 @@ Weaknesses
   the library boundary. The run passes.
 - On a heavily loaded machine the router and mesh proof tasks can pass the
   1,200 s task time-out of ``make formal``.
-- The deliberate test bugs of the router proof have not been re-run since
-  the unused table entries were tied off and the front register was added.
+- The router packet task assumes the credit properties that the credit task
+  proves, so the credit-not-decremented deliberate test bug passes it and is
+  caught by the credit task alone, in its induction step. The packet task is
+  sound only while the credit task passes.
+- The dropped-flit check of the router proof covers only the step from an
+  input buffer to the crossbar.
+- The mesh proof's credit sum reads signals inside the routers and is
+  checked only by the proof, not by the Verilator run of the mesh harness,
+  which takes its routers from a library.
+- When the mesh proof fails, SymbiYosys replays the trace with
+  ``yosys-smtbmc``, whose yices process grew to 6.5 GB in seven minutes. In
+  ``make formal`` it would run until the task time-out.
 - The synthesized stream region wrapper meets the network clock by +500 ps
   (``make synth SYNTH_DESIGN=cld_region_wrap_stream``). It has not been
   placed, and placement took 339 ps from the margin of a 64-bit router. The worst path runs from an access

@@ -246,18 +246,22 @@ tile port to an access point and one back (`make gate-stream`).
 
 `make formal` proves by k-induction that one router, with every port, all
 six VCs and free tables, never returns a spare credit, never lets a credit
-count pass four, never sends a flit into a full buffer and never grants a held
-VC. Exactly-once delivery of a tracked packet, flit order, interleaving,
-table-following escape and express routes and the arbitration bound are proved
-bounded at six steps from reset on that router, and the same properties
-across a 3x3 mesh with a 1x1 region at depth 6. Per-ID response order,
-reserved response space and no loss or duplication are proved on the reorder
-buffer at eight slots, bounded at depth 9. Per-flow order, slot reservation
-by window credits and no loss by refusal are proved on the stream receiver
-at two flows and four slots, bounded at depth 12. Each harness also runs in
-Verilator with the properties as concurrent assertions. The router proof
-ties the table entries that no head names to zero, which shrinks its model
-by about a third. These depths are
+count pass four, never sends a flit into a full buffer and never grants a
+held VC. Exactly-once delivery of a tracked packet, flit order,
+interleaving, table-following escape and express routes and the arbitration
+bound are proved bounded at six steps from reset on that router, and the
+same properties, with a credit sum on every router output VC, across a 3x3
+mesh with a 1x1 region at depth 6. Per-ID response order, reserved response
+space and no loss or duplication are proved on the reorder buffer at eight
+slots, bounded at depth 9. Per-flow order, slot reservation by window
+credits, placement inside the window and no loss by refusal are proved on
+the stream receiver at two flows and four slots, bounded at depth 12. The
+bounded router task assumes the credit properties that the induction proves,
+and a dropped-flit check finds a flit lost between buffer and crossbar
+within the depth. Each harness also runs in Verilator with the properties as
+concurrent assertions, except the mesh credit sum, which reads signals
+inside library routers. The router proof ties the table entries that no head
+names to zero, which shrinks its model by about a third. These depths are
 short of what the requirements ask (`doc/formal.rst`,
 `doc/known_issues.rst`).
 
