@@ -119,9 +119,11 @@ wait_slot() {
 }
 
 # Collect the proof folders, or take those named in FORMAL_FOLDERS
-folders=(dv/formal)
+# The mesh folder goes first, because its proof is the longest job and would
+# otherwise run alone at the end.
+folders=(dv/formal_mesh dv/formal)
 for folder in dv/formal_*/; do
-  [ -d "$folder" ] && folders+=("${folder%/}")
+  [ -d "$folder" ] && [ "${folder%/}" != dv/formal_mesh ] && folders+=("${folder%/}")
 done
 if [ -n "${FORMAL_FOLDERS:-}" ]; then
   read -r -a folders <<<"$FORMAL_FOLDERS"
