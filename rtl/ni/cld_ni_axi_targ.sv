@@ -184,8 +184,6 @@ module cld_ni_axi_targ
   logic any_free;
   logic best_effort_room;
   logic r_ready;
-  logic r_burst_done;
-  entry_t r_burst_entry;
   logic rsp_idle;
 
   // Find the lowest free entry
@@ -324,8 +322,8 @@ module cld_ni_axi_targ
         entry_wait_q[axi_rsp_i.b.id[EntryWidth-1:0]] <= 1'b0;
         entry_done_q[axi_rsp_i.b.id[EntryWidth-1:0]] <= 1'b1;
       end
-      if (r_burst_done) begin
-        entry_wait_q[r_burst_entry] <= 1'b0;
+      if (axi_req_o.r_ready && axi_rsp_i.r_valid && axi_rsp_i.r.last) begin
+        entry_wait_q[axi_rsp_i.r.id[EntryWidth-1:0]] <= 1'b0;
       end
       if ((alloc && !alloc_express) && !(free_entry && !free_express)) begin
         best_effort_count_q <= best_effort_count_q + 1'b1;
@@ -510,8 +508,6 @@ module cld_ni_axi_targ
       .endpoint_i(endpoint_i),
       .axi_rsp_i(axi_rsp_i),
       .r_ready_o(r_ready),
-      .r_burst_done_o(r_burst_done),
-      .r_burst_entry_o(r_burst_entry),
       .entry_valid_i(entry_valid_q),
       .entry_wait_i(entry_wait_q),
       .entry_done_i(entry_done_q),

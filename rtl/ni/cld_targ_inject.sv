@@ -23,8 +23,6 @@ module cld_targ_inject
     input axi_rsp_t axi_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic r_ready_o,
-    output logic r_burst_done_o,
-    output logic [EntryWidth-1:0] r_burst_entry_o,
 
     // Tracking table
     input logic [NumEntries-1:0] entry_valid_i,
@@ -100,8 +98,6 @@ module cld_targ_inject
   assign r_entry = axi_rsp_i.r.id[EntryWidth-1:0];
   assign r_buf = r_in_burst_q ? r_buf_q : (rbuf_state_q[0] != RbufFree);
   assign r_beat = r_in_burst_q ? r_beat_q : '0;
-  assign r_burst_done_o = r_fire && axi_rsp_i.r.last;
-  assign r_burst_entry_o = r_entry;
 
   // Take the chunk geometry from the entry on the first beat
   always_comb begin
