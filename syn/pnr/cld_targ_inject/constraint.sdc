@@ -18,9 +18,9 @@ cld_output_delays clk_noc $clk_period [expr {1.0 - $region_request}] [get_ports 
 # Tracking table entries and the active flag come from the target's registers
 cld_input_delays clk_noc $clk_period $unit_register [get_ports {active_i entry_*}]
 
-# Burst ends, entry frees and the idle flag update the target's registers
+# Entry frees and the idle flag update the target's registers
 cld_output_delays clk_noc $clk_period [expr {1.0 - $unit_handoff}] \
-  [get_ports {r_burst_done_o r_burst_entry_o* free_o free_express_o free_index_o* idle_o}]
+  [get_ports {free_o free_express_o free_index_o* idle_o}]
 
 # The endpoint strap is tied at each instance
 set strap_inputs [get_ports endpoint_i*]
