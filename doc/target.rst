@@ -309,5 +309,6 @@ All 22 runs of the test list pass, and the read stream measures 0.800 beats
 and 1.000 flits per cycle. Verilator line coverage over the whole list reaches
 every line and branch of the target, the mux and their submodules. The only
 lines of the wrapper left uncovered are its two elaboration-time functions,
-which never run in simulation. Formal proofs and timed synthesis of these
-modules have not been run yet.
+which never run in simulation. The target has no formal proof. Its
+synthesis and layout figures are given in Implementation and sign-off,
+section Layout.
