@@ -114,7 +114,9 @@ module cld_ni_rob
   rresp_t [Slots-1:0] slot_rresp_q;
   stamp_t [Slots-1:0] slot_stamp_q;
   age_t [Slots-1:0] slot_age_q;
+  logic [Slots-1:0] slot_ready;
   logic [Ids-1:0] rd_nonempty;
+  logic [Ids-1:0] rd_head_ready;
   slot_t [Ids-1:0] rd_head;
   logic slot_free_found;
   slot_t slot_free_index;
@@ -129,6 +131,10 @@ module cld_ni_rob
   age_t [Entries-1:0] entry_age_q;
   logic [Ids-1:0] wr_nonempty;
   entry_t [Ids-1:0] wr_head;
+  // The B engine looks up its heads directly, because its select is short.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Ids-1:0] wr_head_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic entry_free_found;
   entry_t entry_free_index;
   logic [Entries-1:0] entry_reserve;
@@ -266,12 +272,11 @@ module cld_ni_rob
       .flush_i(flush_i),
       .timer_i(timer_q),
       .timer_wrap_i(timer_wrap),
-      .head_valid_i(rd_nonempty),
+      .head_ready_i(rd_head_ready),
       .head_slot_i(rd_head),
       .load_o(load),
       .load_id_o(load_id),
       .meta_i(slot_meta_q),
-      .complete_i(slot_complete_q),
       .rresp_i(slot_rresp_q),
       .stamp_i(slot_stamp_q),
       .age_i(slot_age_q),
@@ -351,6 +356,19 @@ module cld_ni_rob
     end
   end
 
+  // Mark the slots complete in the next cycle
+  // The clear at the end of a chunk is left out. That slot left its list when it was loaded
+  // and stays busy until its data has gone, so it is never the head of a list in the next cycle.
+  always_comb begin
+    slot_ready = slot_complete_q;
+    if (rd_fire && rd_rsv_local_i) begin
+      slot_ready[rd_rsv_slot_o] = 1'b1;
+    end
+    if (rsp_done) begin
+      slot_ready[rsp_data_slot] = 1'b1;
+    end
+  end
+
   // Keep per-ID slot lists
   cld_ni_rob_list #(
       .ENTRIES(Slots),
@@ -363,8 +381,10 @@ module cld_ni_rob
       .push_index_i(rd_rsv_slot_o),
       .pop_i(load),
       .pop_id_i(load_id),
+      .ready_i(slot_ready),
       .nonempty_o(rd_nonempty),
-      .head_o(rd_head)
+      .head_o(rd_head),
+      .head_ready_o(rd_head_ready)
   );
 
   // Merge chunk answers into each entry
@@ -451,8 +471,10 @@ module cld_ni_rob
       .push_index_i(wr_rsv_entry_o),
       .pop_i(b_load),
       .pop_id_i(b_load_id),
+      .ready_i('0),
       .nonempty_o(wr_nonempty),
-      .head_o(wr_head)
+      .head_o(wr_head),
+      .head_ready_o(wr_head_ready)
   );
 
   // Pick a finished burst
@@ -642,6 +664,12 @@ module cld_ni_rob
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    load |-> slot_busy_q[load_slot] && slot_complete_q[load_slot])
   else $error("cld_ni_rob: slot loaded before it was complete");
+
+  for (genvar id = 0; id < Ids; id++) begin : gen_head_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_head_ready[id] == (rd_nonempty[id] && slot_complete_q[rd_head[id]]))
+    else $error("cld_ni_rob: head ready flag differs from the head's slot");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    load && slot_meta_q[load_slot].first && !flush_i |->

@@ -18,8 +18,12 @@ module cld_ni_rob_list #(
     input logic               pop_i,
     input logic [IdWidth-1:0] pop_id_i,
 
+    // Entry readiness as it will be in the next cycle
+    input logic [ENTRIES-1:0] ready_i,
+
     output logic [IDS-1:0]                 nonempty_o,
-    output logic [IDS-1:0][IndexWidth-1:0] head_o
+    output logic [IDS-1:0][IndexWidth-1:0] head_o,
+    output logic [IDS-1:0]                 head_ready_o
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -31,6 +35,10 @@ module cld_ni_rob_list #(
   logic [IDS-1:0] push_here;
   logic [IDS-1:0] pop_here;
   logic [IDS-1:0] single;
+  logic [IDS-1:0] head_ready_q;
+  logic [IDS-1:0] ready_kept;
+  logic [IDS-1:0] ready_after_pop;
+  logic ready_pushed;
 
   // Link the new entry behind the tail
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,8 +82,36 @@ module cld_ni_rob_list #(
     end
   end
 
+  // Look up the readiness of each possible next head
+  for (genvar id = 0; id < IDS; id++) begin : gen_ready
+    assign ready_kept[id] = nonempty_q[id] && ready_i[head_q[id]];
+    assign ready_after_pop[id] = !single[id] && ready_i[next_q[head_q[id]]];
+  end
+
+  assign ready_pushed = ready_i[push_index_i];
+
+  // Flag the ready heads
+  // The flags follow the head moves above. They are kept in registers so that the arbiter
+  // that drives the pop starts from a register and not from a lookup of the head.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ready_q <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (push_here[id] && (!nonempty_q[id] || (pop_here[id] && single[id]))) begin
+          head_ready_q[id] <= ready_pushed;
+        end else if (pop_here[id]) begin
+          head_ready_q[id] <= ready_after_pop[id];
+        end else begin
+          head_ready_q[id] <= ready_kept[id];
+        end
+      end
+    end
+  end
+
   assign nonempty_o = nonempty_q;
   assign head_o = head_q;
+  assign head_ready_o = head_ready_q;
 
 `ifndef SYNTHESIS
   // Assertions

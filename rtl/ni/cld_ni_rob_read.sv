@@ -18,15 +18,14 @@ module cld_ni_rob_read
     input logic [LatencyWidth-1:0] timer_i,
     input logic timer_wrap_i,
 
-    // Heads of the per-ID slot lists
-    input logic [Ids-1:0] head_valid_i,
+    // Heads of the per-ID slot lists, flagged when complete
+    input logic [Ids-1:0] head_ready_i,
     input logic [Ids-1:0][SlotWidth-1:0] head_slot_i,
     output logic load_o,
     output logic [TileIdWidth-1:0] load_id_o,
 
     // Slot contents
     input cld_rob_slot_meta_t [SLOTS-1:0] meta_i,
-    input logic [SLOTS-1:0] complete_i,
     input logic [SLOTS-1:0][WordsPerBlock-1:0][1:0] rresp_i,
     input logic [SLOTS-1:0][LatencyWidth-1:0] stamp_i,
     input logic [SLOTS-1:0][AgeWidth-1:0] age_i,
@@ -94,6 +93,7 @@ module cld_ni_rob_read
   id_t load_id;
   slot_t load_slot;
   logic load_allowed;
+  logic load_any;
   logic load;
   logic lock_valid_q;
   id_t lock_id_q;
@@ -118,6 +118,7 @@ module cld_ni_rob_read
   logic pair;
   logic [BeatsWidth-1:0] beats_used;
   logic chunk_end;
+  logic [WordsPerBlock-1:0] read_word;
   logic bank_conflict;
   logic out_space;
   logic issue;
@@ -144,11 +145,13 @@ module cld_ni_rob_read
   // A burst is never interleaved, so while one is open only its ID may load.
   always_comb begin
     for (int id = 0; id < Ids; id++) begin
-      rd_candidate[id] = head_valid_i[id] && complete_i[head_slot_i[id]] &&
-          (!lock_valid_q || flush_i || lock_id_q == id_t'(id));
+      rd_candidate[id] = head_ready_i[id] && (!lock_valid_q || flush_i || lock_id_q == id_t'(id));
     end
   end
 
+  // Update the ages on every load opportunity
+  // The grant is empty when no ID is a candidate, so this equals an update on a load and
+  // keeps the arbiter off the late load signal.
   cld_arb_prio_age #(
       .N(Ids),
       .LEVELS(2)
@@ -158,14 +161,21 @@ module cld_ni_rob_read
       .req_i(rd_candidate),
       .level_i('0),
       .gnt_o(rd_grant),
-      .update_i(load)
+      .update_i(load_allowed)
   );
 
   assign load_id = id_t'(onehot_index(64'(rd_grant)));
 
-  assign load_slot = head_slot_i[load_id];
+  // Select the loaded slot by the one-hot grant, to keep the encoder out of the path
+  always_comb begin
+    load_slot = '0;
+    for (int id = 0; id < Ids; id++) begin
+      load_slot |= head_slot_i[id] & {SlotWidth{rd_grant[id]}};
+    end
+  end
   assign load_allowed = !cur_valid_q || cur_finish;
-  assign load = load_allowed && (rd_candidate != '0);
+  assign load_any = (rd_candidate != '0);
+  assign load = load_allowed && load_any;
 
   // Form the next entry of the chunk
   assign size_bytes = (OffsetWidth + 1)'(1) << cur_size_q;
@@ -179,7 +189,13 @@ module cld_ni_rob_read
   assign chunk_end = (cur_left_q == beats_used);
 
   // Give ejection writes the bank
-  assign bank_conflict = word_valid_i && (word_index_i == cur_word) && !cur_local_q;
+  // The ejection word arrives late in the cycle, so it only selects a compare that is
+  // made ahead on the chunk registers.
+  for (genvar w = 0; w < WordsPerBlock; w++) begin : gen_read_word
+    assign read_word[w] = !cur_local_q && (cur_word == word_t'(w));
+  end
+
+  assign bank_conflict = word_valid_i && read_word[word_index_i];
   assign out_space = (32'(out_level) + 32'(form_valid_q)) < OutDepth;
   assign issue = cur_valid_q && out_space && !bank_conflict;
   assign cur_finish = issue && chunk_end;
@@ -206,14 +222,16 @@ module cld_ni_rob_read
       lock_valid_q <= 1'b0;
       lock_id_q <= '0;
     end else begin
-      if (load) begin
-        cur_valid_q <= 1'b1;
-        cur_left_q <= meta_i[load_slot].beats;
-        lock_valid_q <= !meta_i[load_slot].last;
-        lock_id_q <= load_id;
+      if (load_allowed) begin
+        cur_valid_q <= load_any;
+        cur_left_q  <= meta_i[load_slot].beats;
       end else if (issue) begin
         cur_valid_q <= !chunk_end;
         cur_left_q  <= cur_left_q - beats_used;
+      end
+      if (load) begin
+        lock_valid_q <= !meta_i[load_slot].last;
+        lock_id_q <= load_id;
       end
       if (flush_i) begin
         lock_valid_q <= 1'b0;
@@ -222,9 +240,10 @@ module cld_ni_rob_read
   end
 
   // Load the chunk geometry
+  // The chunk registers are written at every load opportunity, with or without a candidate.
+  // They are unused while no chunk is open, and their enables then stay off the late load signal.
   always_ff @(posedge clk_i) begin
-    burst_age_q <= age_step(burst_age_q, timer_wrap_i);
-    if (load) begin
+    if (load_allowed) begin
       cur_slot_q <= load_slot;
       cur_id_q <= load_id;
       cur_addr_q <= meta_i[load_slot].offset;
@@ -232,12 +251,17 @@ module cld_ni_rob_read
       cur_last_q <= meta_i[load_slot].last;
       cur_local_q <= meta_i[load_slot].answered_here;
       cur_rresp_q <= rresp_i[load_slot];
-      if (meta_i[load_slot].first) begin
-        burst_stamp_q <= stamp_i[load_slot];
-        burst_age_q   <= age_step(age_i[load_slot], timer_wrap_i);
-      end
     end else if (issue) begin
       cur_addr_q <= pair ? after_pair_addr[OffsetWidth-1:0] : pair_addr[OffsetWidth-1:0];
+    end
+  end
+
+  // Start the burst's latency count
+  always_ff @(posedge clk_i) begin
+    burst_age_q <= age_step(burst_age_q, timer_wrap_i);
+    if (load && meta_i[load_slot].first) begin
+      burst_stamp_q <= stamp_i[load_slot];
+      burst_age_q   <= age_step(age_i[load_slot], timer_wrap_i);
     end
   end
 
@@ -270,16 +294,17 @@ module cld_ni_rob_read
     end
   end
 
+  // Take the entry fields in every cycle
+  // They are read only with form_valid_q or lat_valid_o, so leaving the issue out of their
+  // enables spares the late issue signal about sixty loads.
   always_ff @(posedge clk_i) begin
-    if (issue) begin
-      form_local_q <= cur_local_q;
-      form_word_q  <= cur_word;
-      form_frees_q <= chunk_end;
-      form_slot_q  <= cur_slot_q;
-      form_pack_q  <= issue_pack;
-      if (cur_last_q && chunk_end) begin
-        lat_o <= latency_of(burst_stamp_q, burst_age_q, timer_i);
-      end
+    form_local_q <= cur_local_q;
+    form_word_q  <= cur_word;
+    form_frees_q <= chunk_end;
+    form_slot_q  <= cur_slot_q;
+    form_pack_q  <= issue_pack;
+    if (cur_valid_q && cur_last_q && chunk_end) begin
+      lat_o <= latency_of(burst_stamp_q, burst_age_q, timer_i);
     end
   end
 
@@ -409,9 +434,6 @@ module cld_ni_rob_read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    form_valid_q && !form_local_q |-> bank_read_q[form_word_q])
   else $error("cld_ni_rob_read: read data taken outside the cycle after its bank read");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> complete_i[load_slot])
-  else $error("cld_ni_rob_read: slot loaded before it was complete");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    word_valid_i && cur_valid_q |-> word_slot_i != cur_slot_q)

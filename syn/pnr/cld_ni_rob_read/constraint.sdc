@@ -6,11 +6,11 @@ source $::env(CLD_ROOT)/syn/budgets.tcl
 create_clock -name clk_noc -period $clk_period [get_ports clk_i]
 cld_clock_reference clk_noc
 
-# Slot state, list heads and the timer come from the reorder buffer's registers
+# Slot state, list heads, head flags and the timer come from the reorder buffer's registers
 cld_input_delays clk_noc $clk_period $link_fraction [get_ports rst_ni]
 cld_input_delays clk_noc $clk_period $unit_register \
-  [get_ports {flush_i timer_i* timer_wrap_i meta_i* complete_i* rresp_i* stamp_i* age_i*}]
-cld_input_delays clk_noc $clk_period $unit_decoded [get_ports {head_valid_i* head_slot_i*}]
+  [get_ports {flush_i timer_i* timer_wrap_i meta_i* rresp_i* stamp_i* age_i* head_ready_i*}]
+cld_input_delays clk_noc $clk_period $unit_decoded [get_ports {head_slot_i*}]
 
 # Response words are decoded from the ejection register
 cld_input_delays clk_noc $clk_period $unit_decoded \
