@@ -237,7 +237,7 @@ where a unit is a group of instances.
    * - ``cld_ni_rob_read``
      - ``cld_ni_axi_init``
      - Reorder buffer read engine, 64 slots, four ``fakeram7_64x256``
-     - 15,481
+     - 14,504
    * - ``cld_ni_stream_tile``
      - ``cld_ni_stream``
      - Tile side with its two crossing FIFOs, both clocks

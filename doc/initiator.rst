@@ -253,7 +253,11 @@ interface until they can leave in AXI order. It contains 64 read slots of one
 128-byte chunk each and 32 write entries of one write burst each. Read data
 sits in four one-port 64 by 256 RAMs, one per 32-byte word of a slot. Every
 other piece of state is in flops. Per-ID linked lists (head, tail and next
-pointers) keep the order of the slots and of the entries.
+pointers) keep the order of the slots and of the entries. The slot lists also
+keep one registered flag per ID that is set while the head slot is complete.
+The flag is updated from the head that the list will hold in the next cycle,
+so the read engine chooses among the IDs from registers and looks up a head
+slot only for the chunk it loads.
 
 You reserve a slot or entry before the matching request packet is injected.
 The answer therefore always finds its place, and the response port never
