@@ -131,7 +131,7 @@ module cld_ni_rob
   age_t [Entries-1:0] entry_age_q;
   logic [Ids-1:0] wr_nonempty;
   entry_t [Ids-1:0] wr_head;
-  // The B engine looks up its heads directly, because its select is short.
+  // The B engine looks up its list heads itself and leaves these flags unused.
   // verilator lint_off UNUSEDSIGNAL
   logic [Ids-1:0] wr_head_ready;
   // verilator lint_on UNUSEDSIGNAL
