@@ -245,7 +245,7 @@ where a unit is a group of instances.
    * - ``cld_targ_inject``
      - ``cld_ni_axi_targ``, ``cld_region_wrap``
      - Read collection and response injection, 32 entries
-     - 20,221
+     - 20,134
    * - ``cld_axi_mux``
      - ``cld_region_wrap``
      - Port multiplexer with two inputs, as in the center region
@@ -388,19 +388,28 @@ Results
      - 144,312
      - +500 ps
      - ``make synth SYNTH_DESIGN=cld_region_wrap_stream``
+   * - ``cld_region_wrap_stream``, west region
+       (``cld_syn_region_wrap_stream_west``)
+     - 517,014
+     - 108,104
+     - +505 ps
+     - ``make synth-block SYNTH_DESIGN=cld_syn_region_wrap_stream_west``
 
 These runs used the budgets above. The router row is of the RTL before the
 stage-1 restructure (Router stage 1, below), where the worst router path ran
 from an input VC register through the buffer front select. The full-size
-router has not been synthesized since. The other rows are of the current
-RTL. The rows of the configuration tree come from ``make synth-block``, the
+router has since been synthesized with ``make synth-block`` (Router stage 1,
+below). The interface and region wrapper rows are of the RTL before the
+configuration tree and router stage 1, except the west stream wrapper, which
+is of the current RTL. The rows of the configuration tree come from ``make synth-block``, the
 per-block step of ``make synth``, with ``make tops`` run on its own. The worst
 path of the center stream wrapper runs from an access point's transmit input
 to the fill pointer of its packet buffers. The worst path of the west
 wrapper runs from its region response port to its region request port. Its
-synthesis took 20 minutes on a loaded machine.
-``cld_syn_region_wrap_stream_west`` was started but had not finished, so it
-has no figures.
+synthesis took 20 minutes on a loaded machine. The west stream wrapper, with
+six endpoints and 24 ``fakeram7_64x256``, took 40 minutes on one core, and
+its worst path runs from an access point's transmit input to the keep bits
+of its packet buffer.
 
 Before the configuration tree, the configuration block took the status of
 every node on its own pins and did not finish a layout run. The first run
@@ -595,25 +604,89 @@ cells, 31,202 um2, ``make place SYNTH_DESIGN=cld_router``), on a path from
 the front valid flag of one input VC to the front register of another. The reduced router
 has not been laid out after the second pass.
 
-The interface units were run one at a time per lock on three cores, while
-the machine carried about three times as many jobs as it has cores.
-``cld_syn_ni_init_cross`` was stopped in global routing after 54 minutes,
-to let the gate-level synthesis run, and has no routed figures. After clock
-tree synthesis, with placement parasitics, its worst setup slack was
-+50.8 ps, from the read pointer of the read-data crossing through its
-multiplexer to the tile-side port at 40% of the tile cycle. Its worst hold
-slack was +23.5 ps, inside a pointer synchronizer, and the crossing paths
-held to one destination period had +335.6 ps (``make pnr
-PNR_UNIT=cld_syn_ni_init_cross``, stopped).
+Interface unit layouts
+~~~~~~~~~~~~~~~~~~~~~~
 
-``cld_ni_init_tile`` had not finished detailed routing when these figures
-were taken. Its first pass left 5,053 violations for the later passes to
-repair. After global routing, with global-route parasitics, its worst setup
-slack was +177.8 ps at the slow corner, from a tile AXI input to the burst
-record, and its worst hold slack +31.3 ps at the fast corner (``make pnr
-PNR_UNIT=cld_ni_init_tile``, not finished). ``cld_ni_rob_read``,
-``cld_axi_mux``, ``cld_targ_inject`` and ``cld_ni_stream_tile`` have not
-been run, so no RAM macro has yet been placed and routed in a layout run.
+Only the port multiplexer has finished a layout run on the current RTL. The
+other units were stopped in detailed routing, which takes hours on one
+shared core, so their figures are from global routing with global-route
+parasitics.
+
+.. list-table:: Interface units (``make pnr PNR_UNIT=<unit>``)
+   :header-rows: 1
+
+   * - Unit
+     - Stage reached
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+   * - ``cld_axi_mux``
+     - Routed and signed off, 5,978 cells, 3,112 um2, no DRC violation
+     - +124.5 ps
+     - +40.0 ps
+     - +280.6 ps
+     - +37.7 ps
+   * - ``cld_ni_rob_read``
+     - Global routing. Detailed routing stopped in its second pass, after
+       the first left 6,174 violations
+     - +13.6 ps
+     - +50.7 ps
+     - +209.5 ps
+     - +22.9 ps
+   * - ``cld_targ_inject``
+     - Global routing. Detailed routing stopped with 603 violations after
+       its second pass
+     - +2.6 ps
+     - +41.2 ps
+     - not timed
+     - +41.6 ps
+   * - ``cld_ni_init_tile``
+     - Global routing, in an earlier run. A rerun was stopped at 80% of the
+       first detailed-routing pass to free memory
+     - +177.8 ps
+     - not timed
+     - not timed
+     - +31.3 ps
+   * - ``cld_syn_ni_init_cross``
+     - Clock tree synthesis, in an earlier run stopped in global routing
+     - +50.8 ps
+     - +23.5 ps
+     - not timed
+     - not timed
+
+The figures of ``cld_ni_rob_read`` at global routing were taken by timing
+its global-route database at both corners with a script that is not part of
+the project. Its worst path
+runs from the ejection word index through the bank-conflict check to the
+chunk-end output. The word index arrives at 30% of the cycle and the output
+must leave by 50%, so the margin can be lost to routed wires. Before the
+read engine kept a head-ready flag per ID in the slot lists, the unit missed
+setup by 294 ps after placement, on a path from the list heads through the
+64-to-1 completion select and the ID arbiter to the load outputs. Global
+routing of the read engine first overflowed at the die edge, where the
+state of all 64 slots enters on about 4,000 input pins, and took about 20
+extra passes to clear. Its four RAM macros are placed inside their halos, and
+the power grid reaches every cell and macro pin.
+
+The worst path of ``cld_targ_inject`` runs from the done flags of the
+tracking table through the write-response find-first, the lane choice and
+the free-entry select to the free-entry index, which must leave by 50% of
+the cycle. Before the burst-end outputs were removed from the unit (the
+target interface now clears its wait flags from its own R handshake), those
+outputs missed their budget by 208.7 ps.
+
+The worst setup path of ``cld_syn_ni_init_cross`` ran from the read pointer
+of the read-data crossing through its multiplexer to the tile-side port at
+40% of the tile cycle, and its worst hold path lay inside a pointer
+synchronizer. The crossing paths held to one destination period had
++335.6 ps. The worst setup path of ``cld_ni_init_tile`` ran from a tile AXI
+input to the burst record. ``cld_ni_stream_tile`` has a set-up that has not
+been run.
+
+Detailed routing ran with one thread on a core that other jobs shared. It
+peaked at 8.5 GB for ``cld_ni_rob_read``, 5.8 GB for ``cld_targ_inject``
+and more than 7 GB for ``cld_ni_init_tile``.
 
 The memory gate-level netlist has 484,439 cells (73,075 um2, four
 ``fakeram7_64x256``) and took 13 minutes to synthesize on one core of a

@@ -49,33 +49,32 @@ Missed targets
 Targets not yet measured
 ------------------------
 
-- Only ``cld_cfg`` and ``cld_cfg_stage`` pass a layout run on the current
-  RTL (``make pnr PNR_UNIT=cld_cfg``, ``PNR_UNIT=cld_cfg_stage``). Of the
-  interface units:
+- Only ``cld_cfg``, ``cld_cfg_stage`` and ``cld_axi_mux`` pass a layout run
+  on the current RTL (``make pnr PNR_UNIT=cld_cfg``, ``PNR_UNIT=cld_cfg_stage``,
+  ``PNR_UNIT=cld_axi_mux``). Of the other interface units:
 
-  - ``cld_axi_mux`` (5,488 cells) met setup by +114.8 ps at the slow corner
-    and hold by +40.0 ps after global routing, and its detailed routing was
-    stopped unfinished (``make pnr PNR_UNIT=cld_axi_mux``). Its die is set
-    by hand to hold its 2,144 pins.
-  - ``cld_ni_rob_read`` (15,495 cells) was placed with its four RAM macros
-    inside their halos and a power grid that reaches every cell and macro
-    pin, but it misses setup by 294 ps after placement at the slow corner,
-    with 53 failing endpoints (``make pnr PNR_UNIT=cld_ni_rob_read``). The
-    path runs from the list heads through the 64-to-1 completion select and
-    the ID arbiter to the load outputs, and on through the metadata, stamp
-    and response selects of the loaded slot into the chunk registers. The
-    fix belongs in the RTL, for example by registering the grant and reading
-    the slot one cycle later. The run was not routed.
-  - ``cld_targ_inject`` (20,221 cells) cannot meet its port budgets. Its
-    burst-end and burst-entry outputs are combinational from the region R
-    channel, which arrives at 55% of the cycle, and they must leave by 50%
-    (synthesized and timed only, -208.7 ps and -125.5 ps).
+  - ``cld_ni_rob_read`` (14,504 cells) meets setup at the slow corner at
+    every stage that finished: +16.5 ps after placement, +15.9 ps after
+    clock tree synthesis and +13.6 ps after global routing, with hold
+    +22.9 ps at the fast corner (``make pnr PNR_UNIT=cld_ni_rob_read``).
+    Detailed routing was stopped early in its second pass after the first
+    left 6,174 violations, so the run has no routed figures. The margin is
+    thin because the ejection word index arrives at 30% of the cycle and the
+    chunk-end and load outputs must leave by 50%. A registered chunk end or
+    load would change the cycles at the ports and needs a design review.
+  - ``cld_targ_inject`` (20,134 cells) meets its port budgets after global
+    routing with +2.6 ps of setup slack at the slow corner and +41.2 ps of
+    hold slack. The path runs from the tracking table's done flags through
+    the write-response find-first and the lane choice to the free-entry
+    index at the 50% point. Detailed routing was stopped unfinished with 603
+    violations after its second pass (``make pnr PNR_UNIT=cld_targ_inject``).
   - ``cld_ni_init_tile`` did not finish detailed routing in an earlier run
     (after global routing setup +177.8 ps at the slow corner and hold
     +31.3 ps at the fast corner, ``make pnr PNR_UNIT=cld_ni_init_tile``), and
-    ``cld_syn_ni_init_cross`` was stopped in global routing (after clock tree
-    synthesis setup +50.8 ps and hold +23.5 ps). ``cld_ni_stream_tile`` has
-    a set-up that was not run.
+    a rerun on the current RTL was stopped in the first detailed-routing pass
+    to free memory. ``cld_syn_ni_init_cross`` was stopped in global routing
+    (after clock tree synthesis setup +50.8 ps and hold +23.5 ps).
+    ``cld_ni_stream_tile`` has a set-up that was not run.
   - The initiator network side, the rest of the reorder buffer, the target
     request side and the stream network side have no set-up. No RAM macro
     has been routed, and the points of the cycle between interface units are

@@ -212,13 +212,14 @@ Layout runs (`make pnr`) take each block whole or unit by unit at about
 port, all six VCs, four-flit buffers, both allocators and the express
 levels), because the full router is far past that size and stage 1 does not
 read the payload or the tables. The reduced router, the configuration
-block and the tree stage pass, with every net routed, no DRC violation and
+block, the tree stage and the region port multiplexer pass, with every net routed, no DRC violation and
 no negative slack at either corner:
 
 | Block | Cells | Area (um2) | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cld_cfg`, configuration tree depth 5 | 1,236 | 313 | +847.9 ps | +29.1 ps | +1,187.2 ps | +26.8 ps | 0 | `make pnr PNR_UNIT=cld_cfg` |
 | `cld_cfg_stage` | 1,330 | 665 | +1,045.1 ps | +23.4 ps | +1,385.8 ps | +30.5 ps | 0 | `make pnr PNR_UNIT=cld_cfg_stage` |
+| `cld_axi_mux`, two inputs as in the center region | 5,978 | 3,112 | +124.5 ps | +40.0 ps | +280.6 ps | +37.7 ps | 0 | `make pnr PNR_UNIT=cld_axi_mux` |
 | `cld_syn_router_reduced`, RTL before the stage-1 front register | 40,052 | 11,904 | +25.2 ps | +23.7 ps | +1,138.3 ps | +27.3 ps | 0 | `make pnr PNR_UNIT=cld_syn_router_reduced` |
 
 The routed reduced router is the RTL before the stage-1 front register,
@@ -229,8 +230,10 @@ reduced size. The full-size router was placed with
 cells), and it missed the clock by 12 ps with estimated wires. On the
 current RTL it meets the clock by +24 ps after placement (211,803 cells,
 31,202 um2), on a path from the front valid flag of a VC to a front
-register. No interface unit has finished a layout run on the current RTL. The
-set-ups and the figures of every run are in `doc/implementation.rst`, and
+register. Of the interface units only the port multiplexer has finished a
+layout run. The reorder buffer read engine (+13.6 ps) and the target
+response injector (+2.6 ps) meet setup at the slow corner after global
+routing, and their detailed routing was stopped unfinished. The set-ups and the figures of every run are in `doc/implementation.rst`, and
 what was not run is in `doc/known_issues.rst`.
 
 `make gate` synthesizes the smallest memory build (one router, one
