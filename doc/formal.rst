@@ -96,60 +96,54 @@ or a simulation without ``PASS`` at its end.
      - Engine and mode
      - Wall
      - Processor
-   * - ``formal/cld_router/credit``
-     - ``smtbmc yices``, k-induction, full proof
-     - 131 s
-     - 132 s
-   * - ``formal/cld_router/packet``
-     - ``abc bmc3``, depth 6
-     - 502 s
-     - 459 s
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
-     - 812 s
-     - 514 s
+     - 382 s
+     - 416 s
+   * - ``formal/cld_router/credit``
+     - ``smtbmc yices``, k-induction, full proof
+     - 119 s
+     - 107 s
+   * - ``formal/cld_router/packet``
+     - ``abc bmc3``, depth 6, credit properties assumed
+     - 130 s
+     - 124 s
    * - ``formal_iface/cld_rob/order``
      - ``abc bmc3``, depth 9
-     - 26 s
-     - 26 s
+     - 25 s
+     - 19 s
    * - ``formal_iface/cld_stream_rx/order``
      - ``abc bmc3``, depth 12
      - 52 s
-     - 52 s
+     - 41 s
    * - ``formal_iface/cld_stream_rx/reach``
      - ``smtbmc yices``, cover, depth 12
-     - 14 s
-     - 14 s
-   * - ``formal/sim/cld_router_formal_tb``
-     - Verilator
-     - 90 s
-     - 95 s
-   * - ``formal_iface/sim/cld_rob_formal_tb``
-     - Verilator
-     - 31 s
-     - 27 s
-   * - ``formal_iface/sim/cld_stream_rx_formal_tb``
-     - Verilator
-     - 8 s
-     - 7 s
+     - 11 s
+     - 10 s
    * - ``formal_mesh/sim/cld_mesh_formal_tb``
      - Verilator, router library
-     - 103 s
-     - 144 s
+     - 131 s
+     - 132 s
+   * - ``formal/sim/cld_router_formal_tb``
+     - Verilator
+     - 70 s
+     - 64 s
+   * - ``formal_iface/sim/cld_rob_formal_tb``
+     - Verilator
+     - 19 s
+     - 24 s
+   * - ``formal_iface/sim/cld_stream_rx_formal_tb``
+     - Verilator
+     - 9 s
+     - 8 s
 
-These times come from one ``.ci/run`` on two cores (``taskset -c 0,1``),
-in which ``make formal`` took 734 s as a whole, while two layout runs used
-five of the other cores. The mesh task was measured later, alone, after its
-proof script was shortened and the credit sum was added (see the mesh
-proof below). In that ``.ci/run`` it had taken 433 s of wall time and 463 s
-of processor time. The processor time of a simulation includes its
-build, and that of the mesh simulation includes the router library of the
-harness. Before the table tie-off of the router proof and the router
-library of the mesh simulation, the stage took 1,077 s under the same
-conditions, 501 s of it in the mesh simulation.
-The router rows were taken before the ``packet`` task assumed the credit
-vectors. Its times after that change are under Proof tasks in the router
-section below. A whole ``.ci/run`` has not been repeated since.
+These times come from one ``.ci/run`` on two otherwise idle cores
+(``taskset -c 0,1``), in which ``make formal`` took 477 s as a whole. The
+runner starts the mesh proof first, because it is the longest job. The
+processor time of a simulation includes its build, and that of the mesh
+simulation includes the router library of the harness. In the run before,
+with the router packet task still asserting the credit properties, the
+stage took 734 s while two layout runs used other cores.
 
 One router
 ----------

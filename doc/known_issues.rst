@@ -33,18 +33,17 @@ Missed targets
   and fall-back only when every adaptive VC is held, 0.151 to 0.160) were
   measured on copies and dropped. The analysis and the experiments are in
   :doc:`verification_mesh` (Saturation analysis).
-- ``.ci/run`` takes 49 minutes on two cores (``taskset -c 0,1``), against the
-  30 minutes aimed at, measured while two layout runs used five of the other
-  cores. The test stage takes 26 minutes of it, the proofs and their harness
-  simulations 12, the mutants 6 and the Verilator lint of the two 8x8 builds
-  5. Testbench libraries for the target interface and the stream network
-  side, tests compiled once in a class, batched zero-load routes and a
-  router library for the mesh harness simulation cut the run from 65
-  minutes. What remains is bound by processor time: the longest proofs (the
-  router packet task, 459 s, and the 3x3 mesh, 463 s, almost all of it in
-  the Yosys front end), the single-threaded lint of each 8x8 build (about
-  250 s), the builds of the top-level benches (130 to 250 s each) and the
-  mutant rebuilds.
+- ``.ci/run`` takes 35 minutes (2,077 s) on two otherwise idle cores
+  (``taskset -c 0,1``), against the 30 minutes aimed at. The test stage takes
+  1,073 s of it, the proofs and their harness simulations 477 s, the mutants
+  286 s and the Verilator lint of the two 8x8 builds 208 s. Three rounds of
+  changes cut the run from 65 minutes, and what remains is bound by
+  processor time: the 3x3 mesh proof (416 s, about half of it in the AIG
+  export that SymbiYosys adds for the abc engine), the single-threaded lint
+  of each 8x8 build, the builds of the top-level testbenches (74 to 192 s of
+  processor time each) and the table loads through the register bus, which
+  take most of the cycles of the 8x8 top-level tests. About 4 s of each 8x8
+  top-level test goes to the C model's topology functions.
 
 Targets not yet measured
 ------------------------

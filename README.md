@@ -268,19 +268,22 @@ names to zero, which shrinks its model by about a third. These depths are
 short of what the requirements ask (`doc/formal.rst`,
 `doc/known_issues.rst`).
 
-`.ci/run` on two cores (`taskset -c 0,1`) took 2,947 s (49 minutes) against
-the 30 minutes aimed at, while two layout runs used five of the other cores
+`.ci/run` on two otherwise idle cores (`taskset -c 0,1`) took 2,077 s
+(35 minutes) against the 30 minutes aimed at
 (`env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone):
 
 | Stage | Time |
 | --- | --- |
-| lint | 282 s |
-| test (267 tests, coverage on the unit and small-configuration testbenches) | 1,551 s |
-| coverage | 9 s |
-| elab | 29 s |
-| formal (six proof tasks and four harness simulations) | 734 s |
-| mutants (35 killed, 1 waived) | 342 s |
+| lint | 208 s |
+| test (267 tests, coverage on the unit and small-configuration testbenches) | 1,073 s |
+| coverage | 7 s |
+| elab | 26 s |
+| formal (six proof tasks and four harness simulations) | 477 s |
+| mutants (35 killed, 1 waived) | 286 s |
 
-The run before the changes of the testbench libraries, the batched
-zero-load sweep and the mesh harness library took 3,911 s on the same
-cores.
+The testbenches and libraries are compiled from a few gathered files per
+module, and lint runs without the optimizer passes that only shrink the
+model. The bounded router proof assumes the credit properties that the
+induction proves, and the formal runner starts the mesh proof first. The
+two runs before took 2,947 s (with two layout runs on other cores) and
+3,911 s on the same two cores.
