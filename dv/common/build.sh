@@ -23,6 +23,7 @@ children_cpu() {
   times >"$1"
   cpu_seconds=$(awk 'NR == 2 { for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
                      END { printf "%.0f", total }' "$1")
+  rm -f "$1"
 }
 
 # Move the generated files of a Verilator output folder into its previous
@@ -124,13 +125,14 @@ gather_sources() {
 gather_kind() {
   local dir=$1 kind=$2 name module size run_size=0 small_size=0 index=0
   local order=() run=() small=()
-  local -A module_of module_size
+  local -A module_of module_size size_of
   shift 2
   gathered=()
   for name in "$@"; do
     module=$(sed -E 's/(__[0-9]+)?(__Slow)?$//' <<<"$name")
     module_of[$name]=$module
     size=$(stat -c %s "$dir/$name.cpp")
+    size_of[$name]=$size
     [ -n "${module_size[$module]:-}" ] || order+=("$module")
     module_size[$module]=$((${module_size[$module]:-0} + size))
   done
@@ -150,7 +152,7 @@ gather_kind() {
     run_size=0
     for name in "$@"; do
       [ "${module_of[$name]}" = "$module" ] || continue
-      size=$(stat -c %s "$dir/$name.cpp")
+      size=${size_of[$name]}
       if [ ${#run[@]} -gt 0 ] && [ $((run_size + size)) -gt 1500000 ]; then
         gather_run "${run[@]}"
         run=()

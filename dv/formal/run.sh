@@ -46,7 +46,6 @@ done
 cpu_to_file() {
   children_cpu "$1.times"
   echo "$cpu_seconds" >"$1"
-  rm -f "$1.times"
 }
 
 # Run one proof task and leave its result in its folder

@@ -43,7 +43,6 @@ run_row() {
   # Run the named test on the copy
   output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS="${JOBS:-2}" dv/run_suite.sh "$tb" 2>&1)
   children_cpu "$work.times"
-  rm -f "$work.times"
   took="$((SECONDS - start)) s, $cpu_seconds s of processor time"
   if grep -q "build failed" <<<"$output"; then
     echo "[BROKEN] $id: mutant does not build ($took)"
