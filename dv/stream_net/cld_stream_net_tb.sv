@@ -464,7 +464,7 @@ module cld_stream_net_tb;
         inj_credit[e] <= '0;
         if (credit_due[e].size() > 0 && credit_due[e][0] <= cycles && !hold_inj_credits[e]) begin
           void'(credit_due[e].pop_front());
-          inj_credit[e] <= '{valid: 1'b1, vc: credit_vc[e].pop_front()};
+          inj_credit[e] <= '{valid: 1'b1, vc: credit_vc[e].pop_front(), report: '0};
         end
         if (inj_flit[e].valid) begin
           cld_flit_t flit;

@@ -31,6 +31,7 @@ package cld_pkg;
   localparam logic [VcWidth-1:0] VcRspEscape = 3'd3;
   localparam logic [VcWidth-1:0] VcRspAdaptive = 3'd4;
   localparam logic [VcWidth-1:0] VcRspExpress = 3'd5;
+  localparam int unsigned NumClasses = 2;
 
   // Flit and bus widths of the shipped builds
   localparam int unsigned FlitWidth = 256;
@@ -201,9 +202,11 @@ package cld_pkg;
     logic [FlitWidth-1:0] payload;
   } cld_flit_t;
 
+  // Credit return, with one allocation report per class for the adaptive input VCs
   typedef struct packed {
     logic valid;
     cld_vc_t vc;
+    logic [NumClasses-1:0] report;
   } cld_credit_t;
 
   // Control of a buffered flit, all that router stage 1 reads
