@@ -26,7 +26,10 @@ module cld_ni_net_inject
 
     // Local link
     output flit_t   flit_o,
+    // An interface ignores the allocation reports beside its credits.
+    // verilator lint_off UNUSEDSIGNAL
     input  credit_t credit_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic    idle_o
 );
 

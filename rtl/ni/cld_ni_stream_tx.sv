@@ -48,7 +48,10 @@ module cld_ni_stream_tx
     // Local link
     input  logic    [MaxNodes-1:0] dest_valid_i,
     output flit_t                  flit_o,
+    // An interface ignores the allocation reports beside its credits.
+    // verilator lint_off UNUSEDSIGNAL
     input  credit_t                link_credit_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Status
     output logic         frame_discard_o,

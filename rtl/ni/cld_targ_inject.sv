@@ -40,7 +40,10 @@ module cld_targ_inject
 
     // Injection link
     output flit_t   inj_flit_o,
+    // An interface ignores the allocation reports beside its credits.
+    // verilator lint_off UNUSEDSIGNAL
     input  credit_t inj_credit_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic idle_o
 );
