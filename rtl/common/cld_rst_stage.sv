@@ -2,7 +2,7 @@
 
 module cld_rst_stage (
     input  logic clk_i,
-    // Assertions sample the reset in disable iff, which is not a second reset use.
+    // Assertions sample the reset, which is not a second reset use.
     // verilator lint_off SYNCASYNCNET
     input  logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -24,15 +24,12 @@ module cld_rst_stage (
     end
   end
 
-  // Gate the output with the input, so that a clear held low from power-up reaches the next
-  // stages at once. The clear pin of the register is level sensitive in silicon, but a
-  // simulator acts on it only at an edge.
-  assign rst_no = released_q & rst_ni;
+  assign rst_no = released_q;
 
 `ifndef SYNTHESIS
   // Assertions
-  // The check looks one edge past a sampled reset, because an input that powers up asserted
-  // gives no reset edge in simulation.
+  // The check allows one edge after a sampled reset. In a two-state simulation a stage whose
+  // parent starts at zero sees no falling edge on its clear and clears at its first clock edge.
   assert property (@(posedge clk_i) !rst_ni |=> !rst_no)
   else $error("cld_rst_stage: output released while input in reset");
 `endif
