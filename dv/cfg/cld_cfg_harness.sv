@@ -1585,6 +1585,7 @@ module cld_cfg_harness
   initial begin
     string test;
     int unsigned seed;
+    rst_n = 1'b1;
     #1;
     if (active) begin
       if (!$value$plusargs("test=%s", test)) test = "random";

@@ -137,6 +137,8 @@ module cld_router_formal_tb;
     send_track = '0;
     return_credit = '0;
     return_vc = '0;
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;

@@ -91,6 +91,8 @@ module cld_rob_formal_tb;
   initial begin
     reads_out = 0;
     writes_out = 0;
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     draw();
     repeat (3) @(posedge clk);

@@ -95,6 +95,8 @@ module cld_stream_rx_formal_tb
     words_out = 0;
     refused   = 0;
     draw();
+    rst_n = 1'b1;
+    #1;
     for (int e = 0; e < Episodes; e++) begin
       // Reset with a new set of contexts that the register block accepts
       rst_n = 1'b0;

@@ -115,6 +115,8 @@ module cld_mesh_formal_tb;
     episodes = 0;
     episode_ready = 1'b1;
     adaptive = 2'b00;
+    rst_n = '1;
+    #1;
     rst_n = '0;
     draw();
     repeat (3) @(posedge clk);

@@ -1260,6 +1260,7 @@ module cld_mesh_harness
 
   initial begin
     int status;
+    rst_n = 1'b1;
     #2;
     wait (enabled);
     worst_margin = 1000;

@@ -28,7 +28,7 @@ module cld_rob_tb;
 
   // Clock, reset and DUT ports
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
   always #1000 clk = ~clk;
 
   logic rd_rsv_valid;
@@ -811,6 +811,7 @@ module cld_rob_tb;
   // Test selection
   initial begin
     int seed;
+    #1 rst_n = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);

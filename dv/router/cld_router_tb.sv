@@ -2829,6 +2829,8 @@ module cld_router_tb;
 
     // Reset with the clock running
     set_node(node);
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     reset_started_at = 0;
     run_cycles(5);

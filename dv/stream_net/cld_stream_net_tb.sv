@@ -33,7 +33,7 @@ module cld_stream_net_tb;
 
   // Clock, reset and DUT ports
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
   always #5 clk = ~clk;
 
   cld_endpoint_t [Endpoints-1:0] endpoint;
@@ -1057,6 +1057,7 @@ module cld_stream_net_tb;
   // Main sequence
   initial begin
     int bad_percent;
+    #1 rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("window=%d", window_size));

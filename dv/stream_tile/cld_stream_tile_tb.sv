@@ -585,6 +585,8 @@ module cld_stream_tile_tb;
 
     // Hold assertions off until the resets have passed every synchronizer
     $assertoff;
+    rst_tile_n = 1'b1;
+    rst_noc_n  = 1'b1;
     #1;
     rst_tile_n = 1'b0;
     rst_noc_n  = 1'b0;

@@ -1141,6 +1141,8 @@ module cld_targ_tb;
     set_region(0, 0, 0, 0, 0, 1, 4);
     $display("%s: seed %0d, %s", test_name, seed, wrap_mode ? "region wrapper" : "one target");
 
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     settle(5);
     rst_n <= 1'b1;
