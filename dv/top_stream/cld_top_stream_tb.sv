@@ -1961,6 +1961,9 @@ module cld_top_stream_tb;
                NumAps);
 
       // Hold every domain in reset, with an edge so asynchronous resets act at once
+      // A reset stage whose parent starts at 0 sees no edge and clears only at the first clock
+      // edge, so the assertions stay off until the reset has been held for a few cycles.
+      $assertoff;
       rst_noc_n  = 1'b1;
       rst_tile_n = '1;
       #1;
@@ -1993,6 +1996,7 @@ module cld_top_stream_tb;
         join_none
       end
       repeat (10) @(posedge clk_noc);
+      $asserton;
       @(negedge clk_noc);
       rst_noc_n = 1'b1;
       @(negedge clk_tile);
