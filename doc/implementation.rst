@@ -74,16 +74,26 @@ wider than two would need request and reset ports per access point on its
 wrapper.
 
 Each stage holds one ``cld_rst_stage`` register, which is cleared by the
-release from its parent and loads a 1. An assertion of ``rst_noc_n``
-therefore passes every stage through the clear pins without a clock, and
-the release moves one stage per cycle. The output of a stage is its register
-ANDed with the release from its parent. The gate changes nothing in silicon,
-where the clear pin is level sensitive, but a simulator acts on a clear only
-at its edge, and a reset held low from power-up would otherwise leave the
-later stages released until the first clock edge. Each release drives only the clear
+release from its parent and loads a 1. The register drives the stage's
+output directly. An assertion of ``rst_noc_n`` therefore passes every stage
+through the clear pins without a clock, one clear-to-output arc per stage,
+and the release moves one stage per cycle. Each release drives only the clear
 pins of the next stages and of its own stage over one hop, and the node
 stage's release drives the reset of the router, interfaces and wrapper beside
 it, so every recovery path lies within one hop and is timed like a link.
+
+The clear pin is level sensitive in silicon, but an RTL simulator acts on a
+clear only at its falling edge. Every testbench therefore drives its resets
+high at time zero and asserts them a moment later, before the first clock
+edge. In Verilator's two-state random initial state a stage whose parent
+starts at 0 still sees no edge and stays released until the first clock edge
+of the reset. That edge loads its 0, and the falling output then clears the
+units behind it. The stage's assertion therefore allows one edge, and the
+top-level testbenches turn assertions off for the first ten network cycles of
+the power-up reset, because an assertion of ``cld_node_status`` otherwise
+fires at that edge on the random state of the units behind such a stage. The
+gate-level test needs no such allowance, because the ASAP7 cell models in
+Icarus clear on the level.
 
 At 8x8 the tree has 89 stages of about 140 registers each (a 61-bit request,
 a 74-bit status and a reset register). The extra access cycles make a full
@@ -273,8 +283,10 @@ Every struct field is a port of its own in the wrapper, so the testbench
 needs no package and runs in Icarus on the netlist with the ASAP7 cell
 models.
 
-The netlist starts from unknown state. From the end of reset on, the
-testbench checks in every network cycle that these outputs are known:
+The netlist starts from unknown state. The testbench drives both resets
+high at time zero, asserts them 1 ps later and holds them for ten network
+cycles. From the end of reset on, it checks in every network cycle that
+these outputs are known:
 
 .. list-table:: Control outputs checked
    :header-rows: 1
@@ -688,9 +700,9 @@ Detailed routing ran with one thread on a core that other jobs shared. It
 peaked at 8.5 GB for ``cld_ni_rob_read``, 5.8 GB for ``cld_targ_inject``
 and more than 7 GB for ``cld_ni_init_tile``.
 
-The memory gate-level netlist has 484,439 cells (73,075 um2, four
-``fakeram7_64x256``) and took 13 minutes to synthesize on one core of a
-loaded machine. In Icarus it ran 142 network cycles in about two minutes.
+The memory gate-level netlist has 488,223 cells (73,355 um2, four
+``fakeram7_64x256``) and took 21 minutes to synthesize on one core of a
+loaded machine. In Icarus it ran 142 network cycles in about three minutes.
 ``make gate-mem`` passes: every checked output was known in every cycle from
 the end of reset, BREADY and RREADY included while the region model drove
 unknown IDs, and the register write and read-back and the tile write and

@@ -277,10 +277,6 @@ Weaknesses
 - Failing interface and mesh proofs end with an error status, not FAIL,
   because the trace converter cannot read their traces. The fault runs count
   a reported failed assertion as caught.
-- Each stage of the reset release tree passes its reset input to its output
-  through an AND gate, so that a reset held from power-up reaches every node
-  at once. This adds a combinational path from each stage's reset input to
-  its output, and the change came after the design review of the tree.
 - The configuration tree assumes that no register-to-register hop is longer
   than two tiles. Stages at positions under a region sit inside the region,
   and no run measures the wire lengths. Regions longer than four tiles or
