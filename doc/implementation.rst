@@ -708,8 +708,8 @@ the end of reset, BREADY and RREADY included while the region model drove
 unknown IDs, and the register write and read-back and the tile write and
 read-back through the region port passed.
 
-The stream gate-level netlist has 478,797 cells (78,484 um2, eight
-``fakeram7_64x256``) and took 11 minutes to synthesize under the same
+The stream gate-level netlist has 478,792 cells (78,500 um2, eight
+``fakeram7_64x256``) and took 14 minutes to synthesize under the same
 conditions. In Icarus it ran 166 network cycles in about two minutes. ``make
 gate-stream`` passes: every checked output was known in every cycle from the
 end of reset, the register write and read-back passed, and both frames
