@@ -96,7 +96,8 @@ Running the tests
 
 ``make test`` builds both folders, the 8x8 one first because it takes
 longest, and runs their ``tests.txt`` lists with random initial state,
-assertions on and seed 1. To run one test by hand, you build the folder with
+assertions on from the tenth network cycle of the power-up reset, and seed 1.
+To run one test by hand, you build the folder with
 ``make test TESTBENCHES=top_small TEST_ONLY=smoke`` and then pass the test's
 plusargs to the binary.
 
