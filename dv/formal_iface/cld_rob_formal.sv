@@ -6,7 +6,12 @@ module cld_rob_formal
 #(
     parameter int unsigned SLOTS = 8,
     parameter int unsigned ENTRIES = 8,
-    parameter int unsigned MAX_CHUNKS = 2
+    parameter int unsigned MAX_CHUNKS = 2,
+    // Proof tasks hold one side or the second ID off to reach deeper
+    parameter bit READS = 1'b1,
+    parameter bit WRITES = 1'b1,
+    parameter bit TWO_IDS = 1'b1,
+    parameter bit CHECKS = 1'b1
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -66,6 +71,7 @@ module cld_rob_formal
   localparam int unsigned ChunkWidth = $clog2(MAX_CHUNKS + 1);
   localparam int unsigned RspVcs = 3;
   localparam int unsigned DataTagWidth = 8;
+  localparam int unsigned PendingWidth = $clog2(4096 / BlockBytes + 1);
 
   // Narrow R entry with the fields of cld_rpack_t
   typedef struct packed {
@@ -191,16 +197,26 @@ module cld_rob_formal
   logic                                               b_early;
   logic                                               b_wrong;
 
+  // Write-side invariants
+  seq_t        [             Ids-1:0]                 wr_count;
+  logic        [             Ids-1:0]                 b_hold;
+  seq_t        [         ENTRIES-1:0]                 entry_offset;
+  logic        [         ENTRIES-1:0]                 entry_listed;
+  logic                                               wr_state_wrong;
+  logic                                               wr_order_wrong;
+  logic                                               wr_list_wrong;
+  logic                                               wr_b_wrong;
+
   // Shape reservations from the free choices
-  assign rd_rsv_valid = rd_valid_i;
-  assign rd_rsv_id = TileIdWidth'(rd_open_q ? rd_open_id_q : rd_id_i);
+  assign rd_rsv_valid = READS && rd_valid_i;
+  assign rd_rsv_id = TileIdWidth'(rd_open_q ? rd_open_id_q : TWO_IDS && rd_id_i);
   assign rd_rsv_offset = {rd_word_i, 5'd0};
   assign rd_rsv_beats = rd_pair_i ? ChunkBeatsWidth'(2) : ChunkBeatsWidth'(1);
   assign rd_rsv_first = !rd_open_q;
   assign rd_fire = rd_rsv_valid && rd_rsv_ready;
 
-  assign wr_rsv_valid = wr_valid_i;
-  assign wr_rsv_id = TileIdWidth'(wr_open_q ? wr_open_id_q : wr_id_i);
+  assign wr_rsv_valid = WRITES && wr_valid_i;
+  assign wr_rsv_id = TileIdWidth'(wr_open_q ? wr_open_id_q : TWO_IDS && wr_id_i);
   assign wr_rsv_first = !wr_open_q;
   assign wr_rsv_last = wr_last_i || wr_chunks_q == ChunkWidth'(MAX_CHUNKS - 1);
   assign wr_fire = wr_rsv_valid && wr_rsv_ready;
@@ -215,7 +231,7 @@ module cld_rob_formal
     logic    [1:0] vc_index;
     vc_index = net_vc_index;
     vc = VcRspEscape + cld_vc_t'(vc_index);
-    open = vc_open_q[vc_index];
+    open = READS && vc_open_q[vc_index];
     header = '0;
     rsp_flit = '0;
     net_read = 1'b0;
@@ -228,8 +244,8 @@ module cld_rob_formal
         rsp_flit.tail = 1'b1;
         rsp_flit.payload =
             FlitWidth'(tag_of(slot_id_q[vc_slot_q[vc_index]], slot_seq_q[vc_slot_q[vc_index]]));
-      end else if (!net_write_i) begin
-        net_read = slot_held_q[net_slot_i] && !slot_local_q[net_slot_i] && !slot_asked_q[net_slot_i];
+      end else if (!(WRITES && net_write_i)) begin
+        net_read = READS && slot_held_q[net_slot_i] && !slot_local_q[net_slot_i] && !slot_asked_q[net_slot_i];
         header.pkt_type = PktReadRsp;
         header.tag = cld_pkg::TagWidth'(net_slot_i);
         header.word_first = slot_word_q[net_slot_i];
@@ -239,7 +255,7 @@ module cld_rob_formal
         rsp_flit.head = 1'b1;
         rsp_flit.payload = FlitWidth'(header);
       end else begin
-        net_write = entry_held_q[net_entry_i] &&
+        net_write = WRITES && entry_held_q[net_entry_i] &&
             entry_answered_q[net_entry_i] != entry_asked_q[net_entry_i];
         header.pkt_type = PktWriteRsp;
         header.tag = cld_pkg::TagWidth'(net_entry_i);
@@ -449,6 +465,102 @@ module cld_rob_formal
     b_wrong = b_valid && b_match != '0 && b_pack.resp != entry_resp_q[b_entry];
   end
 
+  // Relate the write side of the reorder buffer to the reference
+  // The bursts of an ID that are held, in sequence order from wr_out_q, are the B register first
+  // when it holds that ID and then the entry list from its head to its tail. Only the simulation
+  // asserts these, because one-step induction with them did not finish within ten minutes.
+  always_comb begin
+    wr_state_wrong = u_rob.entry_busy_q != entry_held_q ||
+        u_rob.open_valid_q != wr_open_q || (!wr_open_q && wr_chunks_q != '0) ||
+        (wr_open_q && (u_rob.open_entry_q != wr_open_entry_q || !entry_held_q[wr_open_entry_q] ||
+                       entry_id_q[wr_open_entry_q] != wr_open_id_q ||
+                       entry_seq_q[wr_open_entry_q] != wr_in_q[wr_open_id_q] - 1'b1 ||
+                       32'(wr_chunks_q) >= MAX_CHUNKS ||
+                       entry_asked_q[wr_open_entry_q] > wr_chunks_q));
+    wr_order_wrong = 1'b0;
+    wr_list_wrong = 1'b0;
+    wr_b_wrong = 1'b0;
+
+    for (int i = 0; i < Ids; i++) begin
+      wr_count[i] = wr_in_q[i] - wr_out_q[i];
+      b_hold[i]   = u_rob.b_valid_q && u_rob.b_q.id == TileIdWidth'(i);
+    end
+
+    // Check each held entry against the hardware
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_offset[e] = entry_seq_q[e] - wr_out_q[entry_id_q[e]];
+      entry_listed[e] = entry_held_q[e] && !(b_hold[entry_id_q[e]] && entry_offset[e] == '0);
+      if (entry_held_q[e]) begin
+        if (u_rob.entry_closed_q[e] != entry_closed_q[e] ||
+            entry_closed_q[e] == (wr_open_q && wr_open_entry_q == entry_t'(e)) ||
+            entry_answered_q[e] > entry_asked_q[e] || 32'(entry_asked_q[e]) > MAX_CHUNKS ||
+            u_rob.entry_pending_q[e] != PendingWidth'(entry_asked_q[e] - entry_answered_q[e]) ||
+            u_rob.entry_resp_q[e] != entry_resp_q[e]) begin
+          wr_state_wrong = 1'b1;
+        end
+        if (entry_offset[e] >= wr_count[entry_id_q[e]]) begin
+          wr_order_wrong = 1'b1;
+        end
+        for (int g = 0; g < e; g++) begin
+          if (entry_held_q[g] && entry_id_q[g] == entry_id_q[e] && entry_seq_q[g] == entry_seq_q[e]) begin
+            wr_order_wrong = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Count the held bursts of each ID
+    for (int i = 0; i < Ids; i++) begin
+      logic [EntryWidth:0] held_count;
+      held_count = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        held_count += (EntryWidth + 1)'(entry_held_q[e] && entry_id_q[e] == 1'(i));
+      end
+      if (32'(held_count) != 32'(wr_count[i])) begin
+        wr_order_wrong = 1'b1;
+      end
+    end
+
+    // Check the list of each ID
+    for (int i = 0; i < 2 ** TileIdWidth; i++) begin
+      if (i >= Ids) begin
+        if (u_rob.u_wr_list.nonempty_q[i]) wr_list_wrong = 1'b1;
+      end else begin
+        if (u_rob.u_wr_list.nonempty_q[i] != (wr_count[i] != seq_t'(b_hold[i]))) begin
+          wr_list_wrong = 1'b1;
+        end
+        if (u_rob.u_wr_list.nonempty_q[i] &&
+            (!entry_held_q[u_rob.u_wr_list.head_q[i]] ||
+             entry_id_q[u_rob.u_wr_list.head_q[i]] != 1'(i) ||
+             entry_seq_q[u_rob.u_wr_list.head_q[i]] != wr_out_q[i] + seq_t'(b_hold[i]) ||
+             !entry_held_q[u_rob.u_wr_list.tail_q[i]] ||
+             entry_id_q[u_rob.u_wr_list.tail_q[i]] != 1'(i) ||
+             entry_seq_q[u_rob.u_wr_list.tail_q[i]] != wr_in_q[i] - 1'b1)) begin
+          wr_list_wrong = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_listed[e] && entry_offset[e] != wr_count[entry_id_q[e]] - 1'b1 &&
+          (!entry_held_q[u_rob.u_wr_list.next_q[e]] ||
+           entry_id_q[u_rob.u_wr_list.next_q[e]] != entry_id_q[e] ||
+           entry_seq_q[u_rob.u_wr_list.next_q[e]] != entry_seq_q[e] + 1'b1)) begin
+        wr_list_wrong = 1'b1;
+      end
+    end
+
+    // Check the B register
+    if (u_rob.b_valid_q &&
+        (u_rob.b_q.id >= TileIdWidth'(Ids) || !entry_held_q[u_rob.b_entry_q] ||
+         TileIdWidth'(entry_id_q[u_rob.b_entry_q]) != u_rob.b_q.id ||
+         entry_seq_q[u_rob.b_entry_q] != wr_out_q[u_rob.b_q.id[0]] ||
+         !entry_closed_q[u_rob.b_entry_q] ||
+         entry_answered_q[u_rob.b_entry_q] != entry_asked_q[u_rob.b_entry_q] ||
+         u_rob.b_q.resp != entry_resp_q[u_rob.b_entry_q])) begin
+      wr_b_wrong = 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   // Hold reset in the first cycle only
   logic started_q = 1'b0;
@@ -465,19 +577,58 @@ module cld_rob_formal
     end
   end
 
-  // Proved properties
-  always_ff @(posedge clk_i) begin
+  // Reach two network chunks of one ID that arrive in reverse order and leave in order
+  logic first_waiting;
+  logic reversed_q;
+
+  always_comb begin
+    first_waiting = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_held_q[s] && !slot_local_q[s] && !slot_arrived_q[s] && !slot_id_q[s] &&
+          slot_seq_q[s] == '0) begin
+        first_waiting = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reversed_q <= 1'b0;
+    end else if (net_data && !slot_id_q[vc_slot_q[net_vc_index]] &&
+                 slot_seq_q[vc_slot_q[net_vc_index]] == seq_t'(1) && first_waiting) begin
+      reversed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
     if (started_q && rst_ni) begin
-      assert (!slot_reused);
-      assert (!entry_reused);
-      assert (!entry_wrong);
-      assert (!r_unknown);
-      assert (!r_early);
-      assert (!r_wrong);
-      assert (!r_interleave);
-      assert (!b_unknown);
-      assert (!b_early);
-      assert (!b_wrong);
+      cover (reversed_q && r_valid && r_ready_i && r_pack.id == '0 && rd_out_q[0] == seq_t'(1));
+    end
+  end
+
+  // Read checks, bounded
+  if (CHECKS && READS) begin : gen_read_checks
+    always_comb begin
+      if (started_q && rst_ni) begin
+        assert (!slot_reused);
+        assert (!r_unknown);
+        assert (!r_early);
+        assert (!r_wrong);
+        assert (!r_interleave);
+      end
+    end
+  end
+
+  // Write checks, bounded
+  if (CHECKS && WRITES) begin : gen_write_checks
+    always_comb begin
+      if (started_q && rst_ni) begin
+        assert (!entry_reused);
+        assert (!entry_wrong);
+        assert (!b_unknown);
+        assert (!b_early);
+        assert (!b_wrong);
+      end
     end
   end
 `endif

@@ -12,7 +12,11 @@ module cld_rob_formal_sva (
     input logic r_interleave,
     input logic b_unknown,
     input logic b_early,
-    input logic b_wrong
+    input logic b_wrong,
+    input logic wr_state_wrong,
+    input logic wr_order_wrong,
+    input logic wr_list_wrong,
+    input logic wr_b_wrong
 );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_reused && !entry_reused && !entry_wrong)
@@ -26,6 +30,12 @@ module cld_rob_formal_sva (
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !b_unknown && !b_early && !b_wrong)
   else $error("cld_rob_formal: write response out of per-ID order, early or wrong");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_state_wrong && !wr_order_wrong)
+  else $error("cld_rob_formal: write entries differ from the reference");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_list_wrong && !wr_b_wrong)
+  else $error("cld_rob_formal: write lists or B register differ from the reference");
 
 endmodule
 
@@ -41,5 +51,9 @@ bind cld_rob_formal cld_rob_formal_sva u_sva (
     .r_interleave(r_interleave),
     .b_unknown(b_unknown),
     .b_early(b_early),
-    .b_wrong(b_wrong)
+    .b_wrong(b_wrong),
+    .wr_state_wrong(wr_state_wrong),
+    .wr_order_wrong(wr_order_wrong),
+    .wr_list_wrong(wr_list_wrong),
+    .wr_b_wrong(wr_b_wrong)
 );

@@ -2,7 +2,10 @@
 
 module cld_stream_rx_formal
   import cld_pkg::*;
-(
+#(
+    parameter bit ORDER_CHECKS  = 1'b1,
+    parameter bit WINDOW_CHECKS = 1'b1
+) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
@@ -509,28 +512,40 @@ module cld_stream_rx_formal
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Reach the reverse order, a refused packet's credit, credits to both flows and a full window
+  always_comb begin
     if (started_q && rst_ni) begin
       cover (reversed_q && valid && ready_i && out_flow == 1'b0 && out_seq_q[0] == seq_t'(1) &&
              out_end);
       cover (stray_head_q && credit_packet_valid && credit_packet.dst == stray_q);
       cover (credited_q[0] == seq_t'(2) && credited_q[1] != '0);
+      cover (rx_size[0] == window_t'(Slots) && u_rx.slot_valid_q == '1);
     end
   end
 
-  // Proved properties
-  always_ff @(posedge clk_i) begin
-    if (started_q && rst_ni) begin
-      assert (!link_spare);
-      assert (!discard_wrong);
-      assert (!return_wrong);
-      assert (!credit_wrong);
-      assert (!window_spare);
-      assert (!word_unknown);
-      assert (!word_early);
-      assert (!word_wrong);
-      assert (!word_interleave);
-      assert (!slot_outside);
+  // Order, credit and refusal checks, bounded
+  if (ORDER_CHECKS) begin : gen_order_checks
+    always_comb begin
+      if (started_q && rst_ni) begin
+        assert (!link_spare);
+        assert (!discard_wrong);
+        assert (!return_wrong);
+        assert (!credit_wrong);
+        assert (!window_spare);
+        assert (!word_unknown);
+        assert (!word_early);
+        assert (!word_wrong);
+        assert (!word_interleave);
+      end
+    end
+  end
+
+  // Window placement, proved by induction
+  if (WINDOW_CHECKS) begin : gen_window_checks
+    always_comb begin
+      if (started_q && rst_ni) begin
+        assert (!slot_outside);
+      end
     end
   end
 `endif
