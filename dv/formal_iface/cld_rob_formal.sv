@@ -269,6 +269,15 @@ module cld_rob_formal
     rsp_flit.vc = vc;
   end
 
+  // Let the entry picker take fewer than eight entries
+  // Its groups are eight wide in the product. The write proof runs at four entries, where
+  // induction closes, and a group as wide as the entries gives the same lowest free index.
+  // Only the proof sets it, because the simulator rejects a parameter expression here and its run
+  // keeps eight entries.
+`ifdef FORMAL
+  defparam u_rob.u_entry_pick.GROUP = (ENTRIES < 8) ? ENTRIES : 8;
+`endif
+
   cld_ni_rob #(
       .CFG(RobCfg),
       .rpack_t(rpack_t)
@@ -467,8 +476,7 @@ module cld_rob_formal
 
   // Relate the write side of the reorder buffer to the reference
   // The bursts of an ID that are held, in sequence order from wr_out_q, are the B register first
-  // when it holds that ID and then the entry list from its head to its tail. Only the simulation
-  // asserts these, because one-step induction with them did not finish within ten minutes.
+  // when it holds that ID and then the entry list from its head to its tail.
   always_comb begin
     wr_state_wrong = u_rob.entry_busy_q != entry_held_q ||
         u_rob.open_valid_q != wr_open_q || (!wr_open_q && wr_chunks_q != '0) ||
@@ -619,7 +627,7 @@ module cld_rob_formal
     end
   end
 
-  // Write checks, bounded
+  // Write checks and their invariants, proved by induction
   if (CHECKS && WRITES) begin : gen_write_checks
     always_comb begin
       if (started_q && rst_ni) begin
@@ -628,6 +636,10 @@ module cld_rob_formal
         assert (!b_unknown);
         assert (!b_early);
         assert (!b_wrong);
+        assert (!wr_state_wrong);
+        assert (!wr_order_wrong);
+        assert (!wr_list_wrong);
+        assert (!wr_b_wrong);
       end
     end
   end

@@ -5,7 +5,7 @@ reach
 
 [options]
 window: mode prove
-window: depth 1
+window: depth 11
 order: mode bmc
 order: depth 11
 reach: mode cover
