@@ -48,21 +48,27 @@ that proves each property and how far.
      - ``cld_mesh``
      - Asserted to depth 6, which does not reach the check, so only the
        simulation tests it
-   * - Read data and write responses keep per-ID order, and each leaves once
-     - ``cld_rob/order``
-     - Bounded, depth 9
-   * - No read or write is issued without reserved response space
-     - ``cld_rob/order``
-     - Bounded, depth 9
+   * - Read data keep per-ID order, and each chunk leaves once
+     - ``cld_rob/read``, ``cld_rob/read_ids``
+     - Bounded, depth 11 for one ID and 8 for two IDs
+   * - No read is issued without reserved response space
+     - ``cld_rob/read``, ``cld_rob/read_ids``
+     - Bounded, as above
+   * - Write responses keep per-ID order, each leaves once, and no write is
+       issued without reserved response space
+     - ``cld_rob/write``
+     - Full proof at four write entries, k-induction
    * - Receive words keep per-flow order, each leaves once, and no packet
        of a flow is refused
      - ``cld_stream_rx/order``
-     - Bounded, depth 12
-   * - No stream packet is sent without a reserved slot, every packet is
-       placed inside its flow's window, and no link or window credit is
-       returned twice
+     - Bounded, depth 11
+   * - No stream packet is sent without a reserved slot, and no link or
+       window credit is returned twice
      - ``cld_stream_rx/order``
-     - Bounded, depth 12
+     - Bounded, depth 11
+   * - Every stream packet is placed inside its flow's window
+     - ``cld_stream_rx/window``
+     - Full proof, k-induction
 
 Running the proofs
 ------------------
@@ -108,18 +114,6 @@ or a simulation without ``PASS`` at its end.
      - ``abc bmc3``, depth 6, credit properties assumed
      - 130 s
      - 124 s
-   * - ``formal_iface/cld_rob/order``
-     - ``abc bmc3``, depth 9
-     - 25 s
-     - 19 s
-   * - ``formal_iface/cld_stream_rx/order``
-     - ``abc bmc3``, depth 12
-     - 52 s
-     - 41 s
-   * - ``formal_iface/cld_stream_rx/reach``
-     - ``smtbmc yices``, cover, depth 12
-     - 11 s
-     - 10 s
    * - ``formal_mesh/sim/cld_mesh_formal_tb``
      - Verilator, router library
      - 131 s
@@ -128,14 +122,6 @@ or a simulation without ``PASS`` at its end.
      - Verilator
      - 70 s
      - 64 s
-   * - ``formal_iface/sim/cld_rob_formal_tb``
-     - Verilator
-     - 19 s
-     - 24 s
-   * - ``formal_iface/sim/cld_stream_rx_formal_tb``
-     - Verilator
-     - 9 s
-     - 8 s
 
 These times come from one ``.ci/run`` on two otherwise idle cores
 (``taskset -c 0,1``), in which ``make formal`` took 477 s as a whole. The
@@ -144,6 +130,8 @@ processor time of a simulation includes its build, and that of the mesh
 simulation includes the router library of the harness. In the run before,
 with the router packet task still asserting the credit properties, the
 stage took 734 s while two layout runs used other cores.
+The interface proof tasks changed after that run, so their rows are left
+out here. Their times are given under Interface ordering proofs.
 
 One router
 ----------
@@ -893,6 +881,13 @@ Assumptions
 - The tile takes R and B by free choice.
 - Flush and burst cut are held low. Reset is asserted in the first cycle
   only, and registers without a reset start at zero.
+- Each proof task drives one side only. The parameters ``READS`` and
+  ``WRITES`` of the harness hold the other side off, and ``TWO_IDS`` set to
+  zero limits the requests to ID 0. The read and write sides of
+  ``cld_ni_rob`` share only the response flit port, where the packet type
+  separates them, so a task of one side loses only the cases in which read
+  and write packets meet on one VC. The Verilator run drives both sides
+  together.
 
 Properties
 ~~~~~~~~~~
@@ -918,44 +913,108 @@ Properties
      - Every B response is the next burst of its ID, leaves only after every
        chunk has answered, and carries the most severe response.
 
-Results
-~~~~~~~
+The harness also compares the write side of ``cld_ni_rob`` with its
+reference in four further vectors, the invariants that make the write checks
+inductive.
 
-.. list-table:: Interface proofs
+.. list-table:: Write-side invariants
    :header-rows: 1
-   :widths: 20 30 50
+   :widths: 25 75
 
-   * - Proof
-     - Mode
+   * - Vector
+     - Invariant
+   * - ``wr_state_wrong``
+     - The entries held by the reference are exactly the busy entries, and
+       each has the closed flag, pending count and merged response of the
+       reference. The open burst is the last one reserved for its ID.
+   * - ``wr_order_wrong``
+     - The held bursts of an ID carry distinct sequence numbers from
+       ``wr_out_q`` up to ``wr_in_q``, as many as the difference.
+   * - ``wr_list_wrong``
+     - The entry list of an ID runs from the burst after the one in the B
+       register to the last one reserved, and each link names the entry with
+       the next sequence number. The lists of unused IDs are empty.
+   * - ``wr_b_wrong``
+     - The B register holds the next burst of its ID, closed, fully answered
+       and with the reference response.
+
+Proof tasks
+~~~~~~~~~~~
+
+Every check is an immediate assertion on the state of its own step, and step
+0 is the reset step, so a task of depth 11 checks steps 0 to 10.
+
+.. list-table:: Reorder buffer proof tasks
+   :header-rows: 1
+   :widths: 13 23 27 37
+
+   * - Task
+     - Requests
+     - Engine and mode
      - Result
-   * - ``cld_rob.sby``
-     - ``bmc``, depth 9, ``abc bmc3``
-     - All properties hold for 9 steps from reset
+   * - ``read``
+     - Reads of ID 0
+     - ``abc bmc3``, depth 11
+     - Read checks hold in steps 0 to 10
+   * - ``read_ids``
+     - Reads of IDs 0 and 1
+     - ``abc bmc3``, depth 8
+     - Read checks hold in steps 0 to 7
+   * - ``write``
+     - Writes of IDs 0 and 1, four entries
+     - ``smtbmc bitwuzla``, k-induction, depth 4
+     - Full proof of the write checks and invariants
+   * - ``reach``
+     - Reads of ID 0, checks off
+     - ``smtbmc yices``, cover, depth 11
+     - Reached in step 10
 
-The run took 19 seconds of processor time and 54 seconds of wall time on the
-same loaded machine, measured the same way.
+The cover of ``reach`` asks for two chunks of ID 0 that are both answered by
+the network, the data of the second arriving while the first still waits,
+and the second leaving at R after the first. It is first reached in step 10,
+so the depth of ``read`` covers two chunks of one ID returning in reverse
+order, with local answers and either order of arrival. Each further step
+costs several times the one before. With reads of both IDs, depth 11 took
+117 s of processor time against 11 s at depth 8, which is why that task
+stops earlier.
 
-Steps are counted from 0, the reset step, so depth 9 checks steps 0 to 8.
-The first R entry of a chunk answered by the network can appear in step 7
-(reservation in step 1, head and data flits in steps 2 and 3). A chunk
-answered locally can reach R in step 5, so depth 9 covers two chunks of one
-ID leaving in order, one of them local, and a write burst answered by the
-network. Step 9 did not finish within three minutes.
+The ``write`` task runs with four write entries (``ENTRIES``), and the
+harness sets the group width of the entry picker to four with a
+``defparam``, because the picker of the product takes eight entries at
+least. A group as wide as the entries picks the same lowest free index. The
+base case runs to depth 4, so a design that breaks a check within four
+steps gives a trace rather than an undecided induction.
 
-The Verilator run ``cld_rob_formal_tb`` drives the same harness with random
-choices for 50,000 cycles and checks the vectors with the concurrent
-assertions of ``cld_rob_formal_sva``, together with the reorder buffer's own
-assertions.
+Full proof attempts
+~~~~~~~~~~~~~~~~~~~
+
+At eight entries the same induction did not finish. Yices did not finish
+the one-step induction within ten minutes, and bitwuzla and boolector did
+not finish it within a minute and a half. Run one vector at a time with the
+others assumed, ``wr_state_wrong`` and ``wr_b_wrong`` were proved within a
+few seconds, while ``wr_order_wrong`` and ``wr_list_wrong`` did not finish
+within a minute. ``abc pdr`` with the write checks and invariants folded
+into one assertion was stopped after five minutes at frame 7.
+
+The read checks have no full proof. ``abc pdr`` on the ``read`` task had
+settled one of the five assertions when it was stopped after seven minutes,
+and no invariants were written for the read side, whose state also includes
+the RAM banks and the R output queue.
+
+The Verilator run ``cld_rob_formal_tb`` drives the harness with reads and
+writes of both IDs and random choices for 50,000 cycles. It checks the check
+vectors and the invariant vectors with the concurrent assertions of
+``cld_rob_formal_sva``, together with the reorder buffer's own assertions.
 
 Not covered
 ~~~~~~~~~~~
 
-- Two network-answered chunks of one ID returned in reverse order reach R
-  in step 11, past the depth, as a cover run of the harness with writes
-  held off showed. A bounded proof of that variant at depth 12 did not
-  finish step 11 within three minutes, and ``abc pdr`` on it gave no answer
-  within four, so the case is covered by the Verilator run and the reorder
-  buffer testbench, not by the proof.
+- Read and write packets on one VC at the same time are not proved, only
+  simulated.
+- The write proof runs at four entries. Eight entries, as in the other
+  tasks, are checked for writes only by the Verilator run.
+- Two chunks of one ID returning in reverse order while a second ID is
+  active are not proved, because ``read_ids`` stops at depth 8.
 - Tile reset (flush and burst cut) is not covered.
 - There is no bounded liveness check, so a response held back forever is
   found only by the Verilator run.
@@ -1046,25 +1105,108 @@ the harness which packet and word it came from.
        packet shows at the receive port only when a reader reaches its
        slot or another packet lands on it.
 
-The task ``order`` checks every vector with ``abc bmc3`` to depth 12, and the
-task ``reach`` covers, with ``smtbmc yices`` to the same depth, a refused
-packet's credit packet, credits back to both flows, and two packets of one
-flow that arrive in reverse order and leave in order. The last of these is
-reached at step 11, with the later packet of two flits arriving in steps 2
-and 3 and the earlier one in step 4, so the depth just covers it.
+The task ``window`` proves ``slot_outside`` for every reachable state by
+k-induction with ``smtbmc yices``. The check is inductive on its own: an
+accepted head was matched one cycle earlier to an enabled flow whose window
+has been written, its slot is that flow's base plus the sequence number
+masked by the window size, and base and size stay fixed after reset. The
+task runs the base case to depth 11, so a design that breaks the check gives
+a trace rather than an undecided induction.
 
-Each of the last three steps took about five times as long as the one
-before it, the last 35 seconds, so depth 12 is the least that covers the
-reverse-order case. A packet whose sequence number is past its window, so that it
-reuses a slot, is reached within the depth, as the caught test bug
-``window_ignored`` shows. A full proof of the same task with ``abc pdr`` was
-tried and had settled one of its nine assertions when it was stopped after
-about five minutes, so no such task is part of ``make formal``.
+The task ``order`` checks the other vectors with ``abc bmc3`` to depth 11,
+steps 0 to 10, and the task ``reach`` covers, with ``smtbmc yices`` to the
+same depth, the cases below.
+
+.. list-table:: Stream receiver covers
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Cover
+     - First reached
+   * - A refused packet's credit packet leaves
+     - Step 4
+   * - Every slot of a four-slot window holds a packet
+     - Step 7
+   * - Credits have come back to both flows
+     - Step 10
+   * - Two packets of one flow arrive in reverse order and leave in order
+     - Step 10
+
+A full four-slot window in which no packet is an abort packet is first
+reached in step 11, one step past the depth, as a cover run to depth 12
+showed. The full window at step 7 contains abort packets, which take a slot
+each like any other packet. Step 10 of ``order`` took about six times as
+long as step 9, so depth 12 would take several minutes.
+
+The order, credit and refusal vectors have no full proof. Two runs of
+``abc pdr`` were made on them, one of about five minutes on the earlier
+harness and one of seven minutes on this one, and each had settled one of
+the nine assertions when it was stopped. No invariants were written for
+these vectors.
 
 The Verilator run ``cld_stream_rx_formal_tb`` drives the harness for twenty
 episodes of 10,000 cycles, each with new contexts drawn during reset, and
 checks the vectors with the concurrent assertions of
 ``cld_stream_rx_formal_sva``, together with the receiver's own assertions.
+
+Times of the interface proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Times of the interface formal jobs
+   :header-rows: 1
+   :widths: 40 34 13 13
+
+   * - Task or simulation
+     - Engine and mode
+     - Wall
+     - Processor
+   * - ``formal_iface/cld_rob/read``
+     - ``abc bmc3``, depth 11
+     - 47 s
+     - 21 s
+   * - ``formal_iface/cld_rob/read_ids``
+     - ``abc bmc3``, depth 8
+     - 35 s
+     - 15 s
+   * - ``formal_iface/cld_rob/write``
+     - ``smtbmc bitwuzla``, k-induction
+     - 59 s
+     - 30 s
+   * - ``formal_iface/cld_rob/reach``
+     - ``smtbmc yices``, cover, depth 11
+     - 36 s
+     - 15 s
+   * - ``formal_iface/cld_stream_rx/window``
+     - ``smtbmc yices``, k-induction
+     - 7 s
+     - 5 s
+   * - ``formal_iface/cld_stream_rx/order``
+     - ``abc bmc3``, depth 11
+     - 84 s
+     - 50 s
+   * - ``formal_iface/cld_stream_rx/reach``
+     - ``smtbmc yices``, cover, depth 11
+     - 27 s
+     - 16 s
+   * - ``formal_iface/sim/cld_rob_formal_tb``
+     - Verilator
+     - 69 s
+     - 46 s
+   * - ``formal_iface/sim/cld_stream_rx_formal_tb``
+     - Verilator, build from ``ccache``
+     - 2 s
+     - 1 s
+
+The times come from one run of ``make formal`` limited to the interface
+folder (``FORMAL_FOLDERS=dv/formal_iface``, ``FORMAL_JOBS=2``), which took
+190 s, while layout and other proof runs kept the load of the machine near
+twenty, so wall times are about twice the processor times. On the same
+machine at a load near two, the single reorder buffer task of depth 9 that
+these tasks replace took 24 s of processor time, and the stream receiver
+tasks ``order`` and ``reach`` at depth 12 took 36 s and 12 s. The reorder
+buffer tasks therefore cost about three times as much processor time as
+before, mostly for the write induction and the depth that reaches the
+reverse-order case, and the stream receiver tasks about as much as before.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1087,8 +1229,12 @@ names the assertion by its source line.
 The mesh rows come from runs with the current proof script and harness,
 after ``credit_kept.patch`` was moved to the delayed credit charge of
 ``cld_vc_alloc``, where the counter is now decremented. The interface rows
-come from a run of all five interface patches after ``slot_outside`` was
-added to the stream receiver harness.
+come from runs of every interface patch against every proof task of its
+unit on the current harnesses, as ``dv/formal_iface/faults/faults.txt``
+lists them. The runner therefore ends with four misses, each by a task that
+does not check the faulty part, as the table says. An interface step is the
+step whose state breaks the check. The induction tasks ``window`` and
+``write`` run on ``smtbmc`` and end with FAIL.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -1113,24 +1259,28 @@ added to the stream receiver harness.
      - Caught in step 5 by ``wrong_port``
    * - ``slot_dropped.patch``
      - A read reservation does not mark its slot busy.
-     - Caught in step 3 by ``slot_reused``
+     - Caught in step 2 by ``slot_reused`` in ``read`` and ``read_ids``.
+       ``write`` holds reads off and passes.
    * - ``list_swapped.patch``
      - A reservation becomes the head of its ID's list even when the list is
        not empty, which swaps the order of responses.
-     - Caught in step 5 by ``b_early``, through the write list
+     - Caught in step 7 by ``r_early`` in ``read`` and ``read_ids``, through
+       the read list, and in step 3 by ``wr_list_wrong`` in the base case of
+       ``write``
    * - ``frame_lock_ignored.patch``
      - The stream receiver's flow picker ignores the frame lock of the
        receive port.
-     - Caught in step 10 by ``word_interleave``
+     - Caught in step 9 by ``word_interleave`` in ``order``. ``window``
+       passes.
    * - ``refused_credit_returned.patch``
      - The stream receiver returns the link credit of a refused head at
        once, besides returning it when the refused entry leaves.
-     - Caught in step 6 by ``link_spare``
+     - Caught in step 5 by ``link_spare`` in ``order``. ``window`` passes.
    * - ``window_ignored.patch``
      - The stream receiver places a packet at ``base + seq`` without the
        window mask, so a packet past the first round of a window smaller
        than the slots lands outside it.
-     - Caught in step 10 by ``slot_outside``, on a packet whose sequence
-       number is past its window. The port-side vectors alone did not
-       catch it within 12 steps, because the misplaced packet shows there
-       only when a reader reaches its slot.
+     - Caught in step 9 by ``slot_outside`` in the base case of
+       ``window``, on a packet whose sequence number is past its window.
+       ``order`` passes to depth 11, because the misplaced packet shows at
+       the receive port only when a reader reaches its slot.
