@@ -1203,10 +1203,11 @@ folder (``FORMAL_FOLDERS=dv/formal_iface``, ``FORMAL_JOBS=2``), which took
 twenty, so wall times are about twice the processor times. On the same
 machine at a load near two, the single reorder buffer task of depth 9 that
 these tasks replace took 24 s of processor time, and the stream receiver
-tasks ``order`` and ``reach`` at depth 12 took 36 s and 12 s. The reorder
-buffer tasks therefore cost about three times as much processor time as
-before, mostly for the write induction and the depth that reaches the
-reverse-order case, and the stream receiver tasks about as much as before.
+tasks ``order`` and ``reach`` at depth 12 took 36 s and 12 s. The loads
+differ, so the figures compare only roughly. The reorder buffer tasks now
+take 81 s of processor time against 24 s, mostly for the write induction and
+for the depth that reaches the reverse-order case, and the stream receiver
+tasks 71 s against 48 s.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
