@@ -997,9 +997,13 @@ within a minute. ``abc pdr`` with the write checks and invariants folded
 into one assertion was stopped after five minutes at frame 7.
 
 The read checks have no full proof. ``abc pdr`` on the ``read`` task had
-settled one of the five assertions when it was stopped after seven minutes,
-and no invariants were written for the read side, whose state also includes
-the RAM banks and the R output queue.
+settled one of the five assertions when it was stopped after seven minutes.
+With four slots, the slot picker narrowed like the entry picker, it had
+again settled one when it was stopped after six minutes. No invariants were
+written for the read side, whose state also includes the RAM banks and the R
+output queue. Reads of two IDs at four slots cost 78 s of processor time at
+depth 11, so the smaller size does not bring the two-ID task to that depth
+either.
 
 The Verilator run ``cld_rob_formal_tb`` drives the harness with reads and
 writes of both IDs and random choices for 50,000 cycles. It checks the check
