@@ -848,7 +848,7 @@ Not covered
   flit.
 - Table writes during traffic and the drain handshake are not covered.
 - A reduced ``cld_ni_axi_init`` is not placed in the mesh harness. The mesh
-  alone stops at depth 6, and the reorder buffer alone at depth 9, so the
+  alone stops at depth 6, and the reorder buffer reads alone at depth 8 to 11, so the
   two together would prove nothing about end-to-end ordering.
 
 Interface ordering proofs

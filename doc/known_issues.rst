@@ -118,18 +118,23 @@ Features not yet built
   checked only in the Verilator run of the same harness. Depth 8 of the free
   task, and depth 30 of a delivery setting even with two sources, did not
   finish, because each step costs four to thirty times the one before it.
-- The reorder buffer proof is bounded at depth 9, and two network chunks of
-  one ID that answer in reverse order reach R only after that depth.
-  Registers without a reset start at zero in both interface and mesh
-  proofs, so a read of data before it was written is not caught there.
-- The reorder buffer case of two chunks of one ID answering in reverse order
-  needs depth 12, and neither that depth nor abc pdr finished in three to
-  four minutes.
-- The stream receiver proof runs at two flows and four slots and is bounded
-  at depth 12. There is no bounded delivery check, and the proof holds the endpoint-side reset and the
-  sequence-number writes low. A full proof with abc pdr settled one of nine
-  properties in five minutes and was stopped. ``cld_ni_axi_init`` is not in
-  the mesh harness, because the mesh proof stops at depth 6.
+- The reorder buffer read checks are bounded, at depth 11 for reads of one ID
+  and at depth 8 for reads of two IDs. Depth 11 just reaches two network
+  chunks of one ID that answer in reverse order. The write checks have a full
+  proof at four write entries only, because the same induction at eight
+  entries did not finish. Registers without a reset start at zero in both
+  interface and mesh proofs, so a read of data before it was written is not
+  caught there.
+- The stream receiver proof runs at two flows and four slots. Window
+  placement has a full proof, while per-flow order, credits and refusal are
+  bounded at depth 11, which reaches the reverse-order case and a full window,
+  but not a full window of data packets only (step 11). There is no bounded
+  delivery check, and the proof holds the endpoint-side reset and the
+  sequence-number writes low. Two abc pdr runs of five and seven minutes each
+  settled one of the nine order properties. ``cld_ni_axi_init`` is not in the
+  mesh harness, because the mesh proof stops at depth 6.
+- Each reorder buffer proof task drives one side only, so read and write
+  packets never meet on one VC in a proof. Only the simulations mix them.
 
 Weaknesses
 ----------

@@ -254,11 +254,14 @@ held VC. Exactly-once delivery of a tracked packet, flit order,
 interleaving, table-following escape and express routes and the arbitration
 bound are proved bounded at six steps from reset on that router, and the
 same properties, with a credit sum on every router output VC, across a 3x3
-mesh with a 1x1 region at depth 6. Per-ID response order, reserved response
-space and no loss or duplication are proved on the reorder buffer at eight
-slots, bounded at depth 9. Per-flow order, slot reservation by window
-credits, placement inside the window and no loss by refusal are proved on
-the stream receiver at two flows and four slots, bounded at depth 12. The
+mesh with a 1x1 region at depth 6. Per-ID write response order, reserved entries and no loss or
+duplication are proved by induction on the reorder buffer at four write
+entries. The same read properties are proved bounded at eight slots, to
+depth 11 for one ID, which reaches two chunks of one ID answering in reverse
+order, and to depth 8 for two IDs. Placement inside the window is proved by
+induction on the stream receiver at two flows and four slots, and per-flow
+order, slot reservation by window credits and no loss by refusal are proved
+bounded at depth 11. The
 bounded router task assumes the credit properties that the induction proves,
 and a dropped-flit check finds a flit lost between buffer and crossbar
 within the depth. Each harness also runs in Verilator with the properties as
