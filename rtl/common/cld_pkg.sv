@@ -25,6 +25,8 @@ package cld_pkg;
   localparam int unsigned VcWidth = 3;
   localparam int unsigned VcDepth = 4;
   localparam int unsigned CreditWidth = 3;
+  // Longest packet for which adaptive VC reuse before the last credit is deadlock free
+  localparam int unsigned MaxPacketFlits = VcDepth + 1;
   localparam logic [VcWidth-1:0] VcReqEscape = 3'd0;
   localparam logic [VcWidth-1:0] VcReqAdaptive = 3'd1;
   localparam logic [VcWidth-1:0] VcReqExpress = 3'd2;
@@ -531,7 +533,9 @@ package cld_pkg;
   } cld_cfg_status_t;
 
   // Request held by a tree stage in reset, as cld_cfg drives it during its own reset
-  localparam logic [PatienceWidth-1:0] CfgPatienceReset = 8'd4;
+  // The patience must be 6 or more, so that a head waiting for an adaptive VC outlasts the
+  // six-cycle hold of a five-flit packet on it and its allocation report.
+  localparam logic [PatienceWidth-1:0] CfgPatienceReset = 8'd8;
 
   localparam cld_cfgbus_req_t CfgBusReqReset = '{
       valid: 1'b0,

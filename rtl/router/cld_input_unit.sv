@@ -16,6 +16,10 @@ module cld_input_unit
     input  flit_t   flit_i,
     output credit_t credit_o,
 
+    // Straps: this port faces a router, and the output ports that face a region
+    input logic                report_enable_i,
+    input logic [NumPorts-1:0] region_port_i,
+
     // Front control of every VC for stage 1, past a flit granted in the previous cycle
     output logic       [NumVcs-1:0] front_valid_o,
     output cld_front_t [NumVcs-1:0] front_o,
@@ -45,6 +49,8 @@ module cld_input_unit
 );
 
   localparam int unsigned LevelWidth = $clog2(VcDepth + 1);
+  localparam int unsigned ClassVcs = 3;
+  localparam int unsigned PortCodes = 2 ** PortWidth;
 
   typedef enum logic [1:0] {
     VcIdle,
@@ -304,7 +310,34 @@ module cld_input_unit
     end
   end
 
-  // Return a credit for the granted flit
+  logic [NumClasses-1:0] report_d;
+  logic [ PortCodes-1:0] region_code;
+
+  // Report each allocation of an adaptive head to the upstream router
+  // An allocation to an access point is reported with the switch grant of the tail instead,
+  // because a region can hold its port for long and a transit head granted behind such a
+  // packet could neither move nor fall back to escape.
+  assign region_code = PortCodes'(region_port_i);
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      int unsigned a;
+      logic        to_region;
+      logic        allocated;
+      logic        sunk;
+
+      a = c * ClassVcs + 1;
+      allocated = alloc_i[a] && !region_code[alloc_port_i[a]];
+      to_region = (state_q[a] == VcActive) ? region_code[out_port_q[a]] :
+          (alloc_i[a] && region_code[alloc_port_i[a]]);
+      sunk = pop_i[a] && state_q[a] == VcIdle && !alloc_i[a] && front_o[a].head &&
+          front_o[a].route.unroutable;
+      report_d[c] = report_enable_i &&
+          (allocated || (pop_i[a] && front_o[a].tail && to_region) || sunk);
+    end
+  end
+
+  // Return a credit for the granted flit, with the reports of this cycle
   always_comb begin
     credit_d = '0;
     for (int v = 0; v < NumVcs; v++) begin
@@ -313,6 +346,7 @@ module cld_input_unit
         credit_d.vc = cld_vc_t'(v);
       end
     end
+    credit_d.report = report_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,6 +382,50 @@ module cld_input_unit
           arrival_open_q[v] <= !in_q.tail;
         end
       end
+    end
+  end
+
+  // Track allocation reports and lengths of adaptive packets
+  logic [NumClasses-1:0] reported_q;
+  logic [NumClasses-1:0] report_late;
+  logic [NumClasses-1:0] report_twice;
+  logic [NumClasses-1:0] packet_long;
+  logic [NumClasses-1:0][2:0] arrival_flits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q      <= '0;
+      arrival_flits_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int unsigned a;
+        a = c * ClassVcs + 1;
+        if (pop_i[a] && front_o[a].tail) begin
+          reported_q[c] <= 1'b0;
+        end else if (report_d[c]) begin
+          reported_q[c] <= 1'b1;
+        end
+        if (in_here[a]) begin
+          if (in_q.head) begin
+            arrival_flits_q[c] <= 3'd1;
+          end else if (arrival_flits_q[c] != '1) begin
+            arrival_flits_q[c] <= arrival_flits_q[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      int unsigned a;
+      int unsigned flits;
+      a = c * ClassVcs + 1;
+      flits = in_q.head ? 1 : 32'(arrival_flits_q[c]) + 1;
+      report_late[c] = report_enable_i && pop_i[a] && front_o[a].tail && !reported_q[c] &&
+          !report_d[c];
+      report_twice[c] = report_d[c] && reported_q[c];
+      packet_long[c] = in_here[a] && flits > MaxPacketFlits;
     end
   end
 
@@ -428,6 +506,15 @@ module cld_input_unit
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_busy == '0)
   else $error("cld_input_unit: output VC granted to a VC without a waiting head");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_late == '0)
+  else $error("cld_input_unit: adaptive tail left before its packet was reported");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_twice == '0)
+  else $error("cld_input_unit: adaptive packet reported twice");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) packet_long == '0)
+  else $error("cld_input_unit: adaptive packet longer than the buffer depth plus one");
 `endif
 
 endmodule

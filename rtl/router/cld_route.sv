@@ -38,7 +38,7 @@ module cld_route
     input  logic       [NumPorts-1:0][NumVcs-1:0]                    head_i,
     input  cld_route_t [NumPorts-1:0][NumVcs-1:0]                    head_route_i,
     input  logic       [NumPorts-1:0][NumVcs-1:0][PatienceWidth-1:0] wait_count_i,
-    input  logic       [NumPorts-1:0][NumVcs-1:0]                    out_grantable_i,
+    input  logic       [NumPorts-1:0][NumVcs-1:0]                    out_ready_i,
     input  logic       [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit_i,
     output logic       [NumPorts-1:0][NumVcs-1:0]                    req_valid_o,
     output cld_port_t  [NumPorts-1:0][NumVcs-1:0]                    req_port_o,
@@ -70,8 +70,6 @@ module cld_route
   logic             [TableIndexWidth-1:0]                             table_index;
   cld_cfgbus_rsp_t                                                    cfg_rsp_q;
   logic             [  PatienceWidth-1:0]                             patience_q;
-  logic             [       NumPorts-1:0][  NumVcs-1:0]               sel_grantable_q;
-  logic             [       NumPorts-1:0][  NumVcs-1:0]               sel_ready_q;
   logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] sel_beats_q;
   logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] beats;
   logic             [         NumVcs-1:0][NumPorts-1:0][NumPorts-1:0] sel_beats_high_q;
@@ -287,26 +285,19 @@ module cld_route
     end
   end
 
-  // Sample output state for selection
-  // Selection works on state one cycle old to keep it off the allocation path. Both port
-  // orders are registered too, so stage 1 only masks them with the head's candidates.
+  // Sample the port orders for selection
+  // The ranking works on credit counts one cycle old to keep the comparators off the
+  // allocation path, so stage 1 only masks both orders with the head's candidates. Whether
+  // a port qualifies comes from the registered flags of the current cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      patience_q       <= PatienceWidth'(4);
-      sel_grantable_q  <= '0;
-      sel_ready_q      <= '0;
+      patience_q       <= CfgPatienceReset;
       sel_beats_q      <= '0;
       sel_beats_high_q <= '0;
     end else begin
-      patience_q <= cfg_req_i.patience;
-      sel_beats_q <= beats;
+      patience_q       <= cfg_req_i.patience;
+      sel_beats_q      <= beats;
       sel_beats_high_q <= beats_high;
-      for (int o = 0; o < NumPorts; o++) begin
-        for (int w = 0; w < NumVcs; w++) begin
-          sel_grantable_q[o][w] <= out_grantable_i[o][w];
-          sel_ready_q[o][w]     <= out_grantable_i[o][w] && (out_credit_i[o][w] != '0);
-        end
-      end
     end
   end
 
@@ -321,7 +312,6 @@ module cld_route
         logic      [NumPorts-1:0] candidate;
         logic      [NumPorts-1:0] qualifies;
         logic      [NumPorts-1:0] best;
-        logic                     any_grantable;
         cld_port_t                best_port;
 
         mask        = head_route_i[p][v].adaptive;
@@ -335,10 +325,8 @@ module cld_route
           candidate[escape] = 1'b1;
         end
 
-        any_grantable = 1'b0;
         for (int o = 0; o < NumPorts; o++) begin
-          qualifies[o] = candidate[o] && sel_ready_q[o][adaptive_vc];
-          any_grantable |= candidate[o] && sel_grantable_q[o][adaptive_vc];
+          qualifies[o] = candidate[o] && out_ready_i[o][adaptive_vc];
         end
 
         // Pick the qualifying port with the most credits, a tie by the port's preference
@@ -366,9 +354,8 @@ module cld_route
             req_port_o[p][v]  = best_port;
             req_vc_o[p][v]    = adaptive_vc;
 
-            // Fall back at once when no adaptive VC can be granted at all, so a lone
-            // stream alternates between the adaptive and escape VCs.
-          end else if (!any_grantable || wait_count_i[p][v] >= patience_q) begin
+            // Fall back at once only with no port to consider, else after the patience
+          end else if (candidate == '0 || wait_count_i[p][v] >= patience_q) begin
             req_valid_o[p][v] = 1'b1;
             req_vc_o[p][v]    = class_base;
           end

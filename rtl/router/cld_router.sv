@@ -69,6 +69,8 @@ module cld_router
 
   // Output VC state
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_grantable;
+  logic           [NumPorts-1:0]                                report_enable;
+  logic           [NumPorts-1:0]                                region_port;
   logic           [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit;
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_has_credit;
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_ready;
@@ -110,6 +112,16 @@ module cld_router
   logic                                                         idle_q;
 
   assign ejection = {1'b1, port_region_i[NumDirs-1:0]};
+  assign region_port = {1'b0, port_region_i[NumDirs-1:0]};
+
+  // Report allocations only towards routers
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_report_enable
+    if (p == int'(PortLocal)) begin : gen_local
+      assign report_enable[p] = 1'b0;
+    end else begin : gen_dir
+      assign report_enable[p] = port_present_i[p] && !port_region_i[p];
+    end
+  end
 
   // Tables, lookahead and port selection
   cld_route #(
@@ -135,7 +147,7 @@ module cld_router
       .head_i(head_routable),
       .head_route_i(head_route),
       .wait_count_i(wait_count),
-      .out_grantable_i(out_grantable),
+      .out_ready_i(out_ready),
       .out_credit_i(out_credit),
       .req_valid_o(vc_req),
       .req_port_o(vc_req_port),
@@ -159,6 +171,8 @@ module cld_router
         .rst_ni(rst_ni),
         .flit_i(in_flit[p]),
         .credit_o(in_credit_o[p]),
+        .report_enable_i(report_enable[p]),
+        .region_port_i(region_port),
         .front_valid_o(front_valid[p]),
         .front_o(front[p]),
         .active_o(active[p]),
@@ -202,14 +216,7 @@ module cld_router
   end
 
   // Summarize output VCs
-  always_comb begin
-    for (int o = 0; o < NumPorts; o++) begin
-      for (int w = 0; w < NumVcs; w++) begin
-        out_has_credit[o][w] = (out_credit[o][w] != '0);
-        out_ready[o][w]      = out_grantable[o][w] && out_has_credit[o][w];
-      end
-    end
-  end
+  assign out_ready = out_grantable & out_has_credit;
 
   // Build switch requests
   always_comb begin
@@ -271,6 +278,7 @@ module cld_router
       .sent_tail_i(sent_tail),
       .credit_i(out_credit_i),
       .grantable_o(out_grantable),
+      .has_credit_o(out_has_credit),
       .credit_o(out_credit),
       .idle_o(outputs_idle)
   );

@@ -31,6 +31,7 @@ module cld_vc_alloc
 
     // Output VC state
     output logic [NUM_PORTS-1:0][NumVcs-1:0]                  grantable_o,
+    output logic [NUM_PORTS-1:0][NumVcs-1:0]                  has_credit_o,
     output logic [NUM_PORTS-1:0][NumVcs-1:0][CreditWidth-1:0] credit_o,
     output logic                                              idle_o
 );
@@ -40,7 +41,17 @@ module cld_vc_alloc
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
 
   logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  busy_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  busy_d;
   logic         [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_d;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  tracked;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  report;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  unreported_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  unreported_d;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  grantable_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  grantable_d;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  has_credit_q;
+  logic         [NUM_PORTS-1:0][    NumVcs-1:0]                  has_credit_d;
   logic         [NUM_PORTS-1:0][    NumVcs-1:0][CreditWidth-1:0] credit_count;
   logic         [NUM_PORTS-1:0]                                  sent_q;
   cld_vc_t      [NUM_PORTS-1:0]                                  sent_vc_q;
@@ -60,19 +71,9 @@ module cld_vc_alloc
   logic         [NUM_PORTS-1:0][NumClasses-1:0]                  fallback_first_q;
 
   // Mark grantable output VCs
-  // An adaptive VC on a router link waits until the downstream buffer is empty, so a
-  // head never sits behind another packet there, unable to fall back to escape.
-  always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      for (int w = 0; w < NumVcs; w++) begin
-        if (w == int'(VcReqAdaptive) || w == int'(VcRspAdaptive)) begin
-          grantable[o][w] = !busy_q[o][w] && (ejection_i[o] || credit_count[o][w] == FullCredit);
-        end else begin
-          grantable[o][w] = !busy_q[o][w];
-        end
-      end
-    end
-  end
+  // The flags are registered from the state of the next cycle, so the arbiters start from
+  // flops.
+  assign grantable = grantable_q;
 
   // Decode requests per input port
   // An escape output VC hears both the escape head of a port and its adaptive head
@@ -97,7 +98,11 @@ module cld_vc_alloc
 
         assign port_req[p][o][EscapeVc] = grantable[o][EscapeVc] &&
             (escape_own[p][o][EscapeVc] || escape_fallback[p][o][EscapeVc]);
+        // An adaptive VC to a router also needs a credit, so an allocated head always moves
+        // into the next buffer. The deadlock argument for reuse before the last credit rests
+        // on it.
         assign port_req[p][o][AdaptiveVc] = grantable[o][AdaptiveVc] &&
+            (ejection_i[o] || has_credit_q[o][AdaptiveVc]) &&
             req_valid_i[p][AdaptiveVc] && req_port_i[p][AdaptiveVc] == cld_port_t'(o) &&
             req_vc_i[p][AdaptiveVc] == cld_vc_t'(AdaptiveVc);
         assign port_req[p][o][ExpressVc] = grantable[o][ExpressVc] &&
@@ -199,34 +204,76 @@ module cld_vc_alloc
         charge[o][w] = sent_q[o] && sent_vc_q[o] == cld_vc_t'(w);
         back[o][w] = credit_i[o].valid && credit_i[o].vc == cld_vc_t'(w);
         credit_count[o][w] = credit_q[o][w] - CreditWidth'(charge[o][w]);
+
+        credit_d[o][w] = credit_q[o][w];
+        if (charge[o][w] && !back[o][w]) begin
+          credit_d[o][w] = credit_q[o][w] - 1'b1;
+        end else if (back[o][w] && !charge[o][w]) begin
+          credit_d[o][w] = credit_q[o][w] + 1'b1;
+        end
+
+        busy_d[o][w] = busy_q[o][w];
+        if (send[o][w] && sent_tail_i[o]) begin
+          busy_d[o][w] = 1'b0;
+        end else if (allocated[o][w]) begin
+          busy_d[o][w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count unreported heads on adaptive VCs to routers
+  // At most one head per VC is unreported, so the count is one bit. A report in the cycle
+  // of a new head's switch grant belongs to the head before it.
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        tracked[o][w] = (w == int'(VcReqAdaptive) || w == int'(VcRspAdaptive)) && !ejection_i[o];
+        report[o][w] = tracked[o][w] && credit_i[o].report[w/ClassVcs];
+
+        unreported_d[o][w] = unreported_q[o][w];
+        if (send[o][w] && sent_head_i[o] && tracked[o][w]) begin
+          unreported_d[o][w] = 1'b1;
+        end else if (report[o][w]) begin
+          unreported_d[o][w] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Derive the flags of the next cycle
+  // Next cycle's count is the updated count less this cycle's send, which is charged then.
+  // An adaptive VC to a router is grantable again with all credits back or with every head
+  // on it allocated onward downstream.
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        logic full;
+        full = credit_d[o][w] == FullCredit && !send[o][w];
+        has_credit_d[o][w] = credit_d[o][w] > CreditWidth'(1) ||
+            (credit_d[o][w] == CreditWidth'(1) && !send[o][w]);
+        grantable_d[o][w] = !busy_d[o][w] && (!tracked[o][w] || full || !unreported_d[o][w]);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q    <= '0;
-      credit_q  <= {(NUM_PORTS * NumVcs) {FullCredit}};
-      sent_q    <= '0;
-      sent_vc_q <= '0;
+      busy_q       <= '0;
+      credit_q     <= {(NUM_PORTS * NumVcs) {FullCredit}};
+      sent_q       <= '0;
+      sent_vc_q    <= '0;
+      unreported_q <= '0;
+      grantable_q  <= '1;
+      has_credit_q <= '1;
     end else begin
-      sent_q    <= sent_i;
-      sent_vc_q <= sent_vc_i;
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        for (int w = 0; w < NumVcs; w++) begin
-          if (send[o][w] && sent_tail_i[o]) begin
-            busy_q[o][w] <= 1'b0;
-          end else if (allocated[o][w]) begin
-            busy_q[o][w] <= 1'b1;
-          end
-
-          if (charge[o][w] && !back[o][w]) begin
-            credit_q[o][w] <= credit_q[o][w] - 1'b1;
-          end else if (back[o][w] && !charge[o][w]) begin
-            credit_q[o][w] <= credit_q[o][w] + 1'b1;
-          end
-        end
-      end
+      sent_q       <= sent_i;
+      sent_vc_q    <= sent_vc_i;
+      busy_q       <= busy_d;
+      credit_q     <= credit_d;
+      unreported_q <= unreported_d;
+      grantable_q  <= grantable_d;
+      has_credit_q <= has_credit_d;
     end
   end
 
@@ -242,8 +289,9 @@ module cld_vc_alloc
     end
   end
 
-  assign grantable_o = grantable;
-  assign credit_o    = credit_count;
+  assign grantable_o  = grantable;
+  assign has_credit_o = has_credit_q;
+  assign credit_o     = credit_count;
 
 `ifndef SYNTHESIS
   // Track packets open on each output VC
@@ -275,6 +323,31 @@ module cld_vc_alloc
   logic [NUM_PORTS-1:0][NumVcs-1:0] body_stray;
   logic [NUM_PORTS-1:0][NumVcs-1:0] grant_blocked;
   logic [NUM_PORTS-1:0][NumVcs-1:0] grant_twice;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] grantable_wrong;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] has_credit_wrong;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] report_stray;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] reuse_early;
+  logic [NUM_PORTS-1:0][NumVcs-1:0] reuse_dry;
+  logic [NUM_PORTS-1:0][NumVcs-1:0][1:0] heads_out_q;
+
+  // Count heads sent and not yet reported, up to three, without the one-bit limit of the design
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heads_out_q <= '0;
+    end else begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int w = 0; w < NumVcs; w++) begin
+          if (send[o][w] && sent_head_i[o] && tracked[o][w] && !report[o][w]) begin
+            if (heads_out_q[o][w] != '1) begin
+              heads_out_q[o][w] <= heads_out_q[o][w] + 1'b1;
+            end
+          end else if (report[o][w] && !(send[o][w] && sent_head_i[o]) && heads_out_q[o][w] != '0) begin
+            heads_out_q[o][w] <= heads_out_q[o][w] - 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -293,6 +366,21 @@ module cld_vc_alloc
             end
           end
         end
+      end
+    end
+  end
+
+  // Check the reuse state
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        grantable_wrong[o][w] = grantable_q[o][w] != (!busy_q[o][w] &&
+            (!tracked[o][w] || credit_count[o][w] == FullCredit || !unreported_q[o][w]));
+        has_credit_wrong[o][w] = has_credit_q[o][w] != (credit_count[o][w] != '0);
+        report_stray[o][w] = report[o][w] && heads_out_q[o][w] == '0;
+        reuse_early[o][w] = allocated[o][w] && tracked[o][w] &&
+            credit_count[o][w] != FullCredit && heads_out_q[o][w] != '0;
+        reuse_dry[o][w] = allocated[o][w] && tracked[o][w] && credit_count[o][w] == '0;
       end
     end
   end
@@ -321,6 +409,21 @@ module cld_vc_alloc
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_valid_i) == '0)
   else $error("cld_vc_alloc: grant to an input VC that did not request");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grantable_wrong == '0)
+  else $error("cld_vc_alloc: grantable flag differs from the output VC state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) has_credit_wrong == '0)
+  else $error("cld_vc_alloc: credit flag differs from the credit count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_stray == '0)
+  else $error("cld_vc_alloc: allocation report with no head outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reuse_early == '0)
+  else $error("cld_vc_alloc: adaptive VC granted into a non-empty buffer with a head unreported");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reuse_dry == '0)
+  else $error("cld_vc_alloc: adaptive VC to a router granted without a credit");
 `endif
 
 endmodule
