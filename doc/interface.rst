@@ -344,6 +344,30 @@ each direction and one credit return against each direction's flow.
 Every receiver has four flit buffers per VC and returns one credit per flit
 it frees. A sender starts with four credits per VC.
 
+.. list-table:: Credit return (``cld_credit_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - One flit of VC ``vc`` has left the receiver's buffer
+   * - ``vc``
+     - 3
+     - VC of the freed flit
+   * - ``report``
+     - 2
+     - Allocation report for the adaptive VC of each class (bit 0 request,
+       bit 1 response). Valid on its own, with or without ``valid``.
+
+Between two routers the credit return also carries the allocation reports
+that let an adaptive VC be reused before all its credits are back (see
+:doc:`router`, VC allocation). On a link between a router and an interface
+both ends drive ``report`` as zero and ignore the bits they receive. No packet on any link may be longer than five
+flits, which is the longest packet for which adaptive VC reuse is free of
+deadlock.
+
 .. list-table:: Head flit (``cld_header_t``), from bit 0 upwards
    :header-rows: 1
 

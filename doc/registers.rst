@@ -97,8 +97,10 @@ Global registers
    * - 0x010
      - PATIENCE
      - RW
-     - 0x4
-     - [7:0] cycles a head waits for an adaptive VC before it requests escape
+     - 0x8
+     - [7:0] cycles a head waits for an adaptive VC before it requests escape.
+       Values below 6 let a head fall back while a five-flit packet ahead of
+       it is about to free the adaptive VC.
    * - 0x014
      - IRQ_STATUS
      - W1C, [2] RO
@@ -469,7 +471,7 @@ Request
 The request uses ``cld_pkg::cld_cfgbus_req_t``. ``cld_cfg`` drives it from
 registers, and every stage registers all of its fields in every cycle, so
 each node sees exactly the request that ``cld_cfg`` drove D cycles before.
-In reset a stage holds valid 0, drain 1, patience 4 and zeros elsewhere,
+In reset a stage holds valid 0, drain 1, patience 8 and zeros elsewhere,
 which is what ``cld_cfg`` drives during its own reset.
 
 .. list-table:: Request fields

@@ -50,7 +50,7 @@ Ports
      - Link flit with its route sideband
    * - ``credit_t``
      - ``cld_credit_t``
-     - Credit return (valid and VC)
+     - Credit return (valid, VC and the allocation reports)
    * - ``TABLE_NODES``
      - 64
      - Entries of the own table and of each neighbour copy. Only the reduced
@@ -159,7 +159,9 @@ Every receiver of a link holds four flits per VC and returns one credit
 (valid and VC) for every flit it frees, at most one per cycle. A sender counts
 credits per VC from 4 after reset and never sends a flit without one. The
 router returns the credit from a register in the cycle after the flit is
-granted, which is the cycle in which the flit leaves its buffer.
+granted, which is the cycle in which the flit leaves its buffer. On links
+between routers the credit return also carries the allocation reports of the
+adaptive VCs (VC allocation, Allocation reports).
 
 Pipeline
 --------
@@ -395,34 +397,43 @@ grantable and has a credit. The head then:
 1. requests the adaptive VC of the qualifying port with the most credits.
    A tie goes to the lower or the higher port number, as the input port's
    preference bit for that cycle says;
-2. requests the escape VC on the escape port at once when no considered
-   adaptive VC is grantable at all;
+2. requests the escape VC on the escape port at once when it considers no
+   port at all, which happens only with an empty mask away from the
+   destination;
 3. waits otherwise. Once the head has been at the front of its VC without an
-   output VC for the escape patience (``cfg_req_i.patience``, 4 after reset),
+   output VC for the escape patience (``cfg_req_i.patience``, 8 after reset),
    it requests the escape VC in every cycle in which no port qualifies.
 
-Because of rule 2, patience never delays a head whose considered adaptive VCs
-are all held or, on router links, waiting for an empty downstream buffer. Such
-a head requests escape at once. Patience applies when a
-considered adaptive VC is grantable but has no credit. This can only happen on
-an ejection port, because an adaptive VC on a router link is grantable only
-with all its credits back. The wait count also runs in cycles in which the head
-asked for a qualifying adaptive VC and lost VC allocation to another input. A
-head that has waited for the patience or longer therefore falls back in the
-first cycle in which no port qualifies. The count is cleared when the head is
-granted.
+A head therefore waits out the patience whether its considered adaptive VCs
+are held by other packets, wait for an allocation report or have no credit.
+The wait count runs in every cycle in which the head is at the front of its
+VC without an output VC, also in cycles in which it asked for a qualifying
+adaptive VC and lost VC allocation to another input. A head that has waited
+for the patience or longer therefore falls back in the first cycle in which
+no port qualifies. The count is cleared when the head is granted.
 
-On a router link a qualifying adaptive VC always has all four credits, so
-the preference decides every choice between two ports there. The preference
-bits come from a 16-bit LFSR (x^16 + x^14 + x^13 + x^11 + 1, reset to
-``0xACE1``) that steps every cycle. Input port p takes bit 3p, inverted when
-the node id has odd parity. Each input port therefore splits its ties about
-evenly between two ports, and two heads of one router that meet the same
-choice in one cycle tend to split. The table builder keeps at most two ports
-in a mask, so no three-way tie occurs with the default tables.
+The patience must cover the shortest time for which one packet keeps an
+adaptive VC on a router link from the next head. A five-flit packet granted
+in cycle 0 sends its tail in cycle 5, and the VC qualifies again in cycle 6
+(VC allocation, Allocation reports). A head that waits for it from cycle 0
+has a wait count of k in cycle k, so it takes the VC in cycle 6 with any
+patience of 6 or more and falls back in cycle 5 with a patience of 5. Smaller
+values are accepted and make heads fall back earlier.
 
-Selection uses the grantable flags and credit counts of the previous cycle.
-VC allocation checks the current state, so a stale choice only loses a cycle.
+The preference decides every choice between two qualifying ports with equal
+credits. The preference bits come from a 16-bit LFSR (x^16 + x^14 + x^13 +
+x^11 + 1, reset to ``0xACE1``) that steps every cycle. Input port p takes bit
+3p, inverted when the node id has odd parity. Each input port therefore
+splits its ties about evenly between two ports, and two heads of one router
+that meet the same choice in one cycle tend to split. The table builder keeps
+at most two ports in a mask, so no three-way tie occurs with the default
+tables.
+
+Whether a port qualifies is decided on the grantable and credit flags of the
+current cycle, which VC allocation uses too. The output VC state keeps both
+flags in registers loaded with the state of the next cycle. The ranking by
+credits uses the counts of the previous cycle, so a stale ranking can pick
+the port with fewer credits but never a port that cannot be granted.
 
 VC allocation
 -------------
@@ -461,23 +472,124 @@ follows:
      - Free. The VC is held from the head being granted to the tail being
        sent, and credits keep the next packet out of a full buffer.
    * - Adaptive, router-to-router link
-     - Free and all four credits back, so the downstream buffer is empty
+     - Free, and either all four credits are back or every head sent on the
+       VC has been reported by the downstream router
    * - Adaptive, local or access-point link
      - Free
 
-The empty-buffer rule keeps an adaptive head from sitting behind another
-packet's tail downstream, where it could not reach the front to fall back to
-escape. Ejection links are exempt because their receivers always drain.
+An adaptive VC on a router link can thus be granted to the next packet while
+the downstream buffer still holds flits of the previous one, as long as that
+packet's head has been allocated onward there. VC allocation grants such a
+VC only when it also has a credit. Ejection links need neither condition,
+because their receivers consume every packet without routing it further.
 
-The fall-back of rule 2 above is what keeps one packet stream fast. With five-
-flit packets on one adaptive VC, the next head would otherwise wait for the
-last credit of the previous packet, which gives 0.5 flit per cycle. Instead the
-next head takes the escape VC at once, and successive packets alternate
-between the two VCs. Each packet then costs six cycles (four flits, one cycle
-waiting for the first credit, the tail), which is 0.83 flit per cycle. A
-packet that has taken escape stays there, and the escape VC alone carries 0.8
-flit per cycle, so the stream keeps this rate over many hops. Deadlock freedom
-is unchanged, because it rests on the escape channels alone.
+Allocation reports
+~~~~~~~~~~~~~~~~~~
+
+A router reports, on every input port that faces a router, when the head at
+the front of each adaptive input VC is allocated its next output. The report
+is the bit of the packet's class (``report[0]`` request, ``report[1]``
+response) in the credit return of that input port.
+
+.. list-table:: Report timing at the downstream router
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Allocation of the head
+     - Report register loaded
+     - Report on the link
+   * - VC grant in cycle t of the adaptive or escape VC of a router-to-router
+       port or of the local port
+     - end of cycle t
+     - cycle t+1
+   * - VC grant of either VC of an access-point port, tail switch-granted in
+       cycle u
+     - end of cycle u
+     - cycle u+1
+   * - Unroutable head switch-granted into the sink in cycle t
+     - end of cycle t
+     - cycle t+1
+
+The report is loaded into the credit return register together with the
+credit of any flit granted in the same cycle. It can come with or without a
+credit, and with a credit of another VC. A report is never later than the
+credit of its packet's tail, because a head is granted its VC no later than
+its switch grant and an access-point allocation is reported with the tail's
+own credit. Reports are sent as zero on the local and access-point ports, and
+the router ignores the report bits on credits from those ports.
+
+An allocation to an access point is reported only with the tail, because a
+target interface can stop taking flits for a long time (for example with
+every tracking entry in use). A transit head granted behind such a packet
+could neither move nor fall back to escape. In the memory build the local
+port always drains, because the reorder buffer reserves space before a
+request is issued. In the stream build a refused packet keeps an ejection
+buffer of the local port until its receiver has formed the credit packet
+that answers it (:doc:`stream`). A transit head granted behind a local
+packet that waits for such a buffer waits with it, until the receiver has
+formed those credit packets.
+
+The upstream router keeps, for each adaptive output VC on a router link, the
+number of heads sent on it less the reports received. At most one head per
+VC is unreported, because a second head is granted only after the first has
+been reported or after all credits are back, and a report is never later than
+the last credit. The count is therefore one bit. It is set by the switch grant
+of a head on the VC and cleared by a report of the VC's class on that port's
+credit return. A report in the cycle of a new head's switch grant belongs to
+the head before it, so the bit is then set.
+
+Take routers U, D and E in a line and five-flit packets on the request
+adaptive VC from U through D to E, with no other traffic. The head of P1 is
+granted at U in cycle 0, and P1 sends four flits in cycles 0 to 3. D grants
+the head in cycle 3, so its report and its credit are on the link in cycle 4
+and in U's state in cycle 5. P1's tail leaves U in cycle 5 on that credit.
+The VC is free and reported in cycle 6, and the head of P2, right behind P1's
+tail in U's input VC, is granted in cycle 6. P2 sends flits in cycles 6, 7
+and 8 on the credits of P1's second to fourth flits, and then waits for the
+credit of P1's tail, so its last two flits leave in cycles 10 and 11. The
+report never holds the stream back, and one adaptive VC alone streams at the
+limit of the credit loop, four flits in five cycles (0.8 flit per cycle), at
+every hop. Two active VCs fill a link.
+
+Shorter packets are held back by the report. A packet of one to four flits
+granted in cycle 0 has sent its tail by cycle 3, but the VC is grantable
+again only in cycle 5, when the report and the head's credit are back. One
+adaptive VC on a router link therefore carries at most one packet of up to
+four flits every five cycles, and a stream of one-flit packets from one
+input through one adaptive port gets 0.2 flit per cycle. A head behind such
+a packet waits at most four cycles, less than the reset patience, so it does
+not fall back. This does not limit the interface bandwidth case, in which
+one tile issues a read request about every 6.4 cycles.
+
+Deadlock freedom and the length limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Without the report rule a head could be granted into a buffer behind another
+packet's tail, where it could neither reach the front nor fall back to
+escape, and a ring of such packets deadlocks. Only the packet at the front of
+a buffer can have been allocated, so when a head is granted under the report
+rule the downstream buffer holds the flits of one packet that is already
+allocated onward, or nothing. Along a chain of packets that each wait behind
+the next, the grant times strictly fall, so the chain cannot close on itself.
+It ends at a head at the front of its buffer, which can take escape, or at a
+packet on escape or being consumed, which drains because the escape routes
+have an acyclic dependency graph and a packet never leaves escape.
+
+The argument needs every packet to be at most the buffer depth plus one
+(``cld_pkg::MaxPacketFlits``, five flits), and it needs the credit term of
+the grant. An adaptive VC on a router link is granted only with a credit,
+so an allocated head always moves into the next buffer, and the rest of a
+packet of at most five flits then fits in the buffer it leaves. A packet
+therefore never holds two full buffers. Without the credit term a ring of
+six routers with packets of four and five flits can fill every buffer with
+no head at a front, so that condition is kept in VC allocation itself and
+not only in port selection.
+
+Every packet of this design is at most five flits (a header and at most four
+data flits). Senders at the ``cld_mesh`` ports must keep to this limit. The
+router does not enforce it, and a longer packet on an adaptive VC can
+deadlock the network. The router's assertions flag such a packet in
+simulation.
 
 Switch allocation
 -----------------
@@ -569,24 +681,28 @@ Idle and drain
 --------------
 
 ``idle_o`` is set one cycle after the input registers and all VC buffers are
-empty and every output VC is free with four credits. The drain handshake of
-the configuration block ANDs it over all nodes.
+empty and every output VC is free with four credits. A VC with all four
+credits back has no unreported head, so the allocation reports add nothing to
+this condition. The drain handshake of the configuration block ANDs it over
+all nodes.
 
 Reset
 -----
 
 Reset clears the control state of the router: the valid, VC, head and tail
-fields of the input and output registers, the credit return registers, the
-crossbar selects and the output VC of each input winner, the buffers'
-pointers, the VC states, the credit counters (to 4), the arbiters, the cycle
-counter of the express schedule, the head and tail marks of the buffer
+fields of the input and output registers, the credit return registers with
+their report bits, the crossbar selects and the output VC of each input
+winner, the buffers' pointers, the VC states, the credit counters (to 4), the
+unreported-head bits (to 0), the grantable and credit flags of every output
+VC (to 1), the arbiters, the escape patience (to 8), the cycle counter of the
+express schedule, the head and tail marks of the buffer
 entry controls, and the tables. The other fields of those registers, the
 routes of the buffer entry controls and the VC buffer entries are not reset,
 because they are read only together with a valid bit, a select or a buffer
 level that is. A router that leaves reset therefore routes nothing until its tables are
 written. The whole mesh shares one reset, and the
 network interfaces are reset with it, so credits on both ends of every link
-start full together.
+start full together and no report is outstanding.
 
 Mesh
 ----
@@ -643,5 +759,12 @@ when stage 2 reads it and the front register matches its buffer entry, that one 
 tail, that no head is interleaved into an open packet on a VC, that every
 arbiter grant is one-hot and goes to a requester, that no credit is returned
 for an empty VC or on an absent port, and that escape and express heads keep
-their VC kind and escape port. Checks that apply to every VC are gathered into
+their VC kind and escape port. For the reuse rule, ``cld_vc_alloc`` checks
+that an adaptive VC on a router link is never granted without a credit, nor
+while its downstream buffer is not empty and a head sent on it is
+unreported, that no report arrives with no head outstanding, and that its
+registered grantable and credit flags match the VC state. ``cld_input_unit`` checks that every
+packet on an adaptive VC from a router is reported exactly once and no later
+than the switch grant of its tail, and that no adaptive packet is longer than
+five flits. Checks that apply to every VC are gathered into
 one vector per check and asserted once.
