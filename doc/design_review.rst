@@ -424,3 +424,112 @@ RTL.
      - The credit registers, crossbar selects and output VC of each input
        winner are reset, and the specification lists them.
      - ``router/reset``, ``router/reset_traffic``
+   * - U1
+     - Routers U, D and E in a line carry five-flit packets on the request
+       adaptive VC to E. The report also said whether the downstream grant
+       was itself made before all credits were back, and such a grant did
+       not allow reuse upstream. P1 is granted at U in cycle 0 and at D in
+       cycle 3, P2 at U in cycle 6 and at D in cycle 9 before D's credits
+       are back, so U waits for every credit of P2 before P3. U grants in
+       cycles 0, 6, 16, 22 and 32, eight cycles per packet against the
+       6.25 that the credit loop allows.
+     - high
+     - The report carries no such mark. An adaptive VC on a router link is
+       grantable when it is free and every head sent on it has been
+       allocated its next output downstream, of whatever kind. Grant times
+       strictly fall along any chain of waiting packets, and a packet of at
+       most five flits never holds two full buffers, so no chain closes
+       (:doc:`router`, VC allocation).
+     - The message model of the rule (``make model``),
+       ``router/stream_adaptive`` and ``router/stream_rsp_adaptive`` (one
+       adaptive stream at 0.8 flit per cycle), ``router/adaptive_reuse``
+       (a grant by report)
+   * - U2
+     - Packet A takes U's north adaptive VC in cycle 0, and head B waits for
+       the same VC from cycle 0. A's tail leaves in cycle 5 and the VC can be
+       granted in cycle 6, but with a patience of 4 B falls back in cycle 4.
+       Escape at once when no adaptive VC is grantable (the fix of S2)
+       diverts B even sooner.
+     - medium
+     - A head waits out the patience before it falls back, whatever its
+       adaptive VCs wait for. PATIENCE resets to 8, above the 6 that the
+       six-cycle hold needs. The shipped value is to be chosen by a sweep
+       in the saturation run.
+     - ``router/reuse_window`` and ``router/reuse_window_patience7`` (a head
+       that waits for a VC in its reuse window and takes it), and the
+       saturation sweep over patience values with the fall-back share
+       (``make measure``)
+   * - U3
+     - Every tracking entry of the target interface behind an access point
+       of (3,5) is in use. Request A is allocated that ejection port without
+       a credit and reported, so the west neighbour grants transit packet B
+       behind A. B can neither move nor fall back until the region frees an
+       entry.
+     - medium
+     - An allocation to an access-point port is reported only with the
+       switch grant of the packet's tail.
+     - ``router/reuse_kinds_access_point`` and ``router/reuse_kinds_edge``
+       (report at the tail grant), and ``mesh/*stalled*``, a stalled region
+       port with transit traffic through the access-point router
+   * - U4
+     - The deadlock of R1 needs full buffers that each hold the tail part of
+       one packet and the head part of the next, so packets must average
+       about the buffer depth. A model with two-flit buffers and only
+       three-flit packets could never show that deadlock under unrestricted
+       reuse, and uniform five-flit traffic at saturation is no evidence of
+       deadlock freedom.
+     - low
+     - The model uses every packet length from one flit to the buffer depth
+       plus one, and the mesh tests mix packet lengths under overload.
+     - The three variants of the message model (``make model``), and
+       ``mesh/*ring*`` and the mixed-length overload runs with the watchdog
+       armed
+   * - U5
+     - One input of U streams one-flit packets through D on the request
+       adaptive VC, with one port in the mask. P1 is granted in cycle 0, D
+       grants it in cycle 3, and the VC is grantable again in cycle 5. Each
+       following head waits at most four cycles, below the patience, so it
+       never falls back, and the stream gets 0.2 flit per cycle. Two-flit and
+       three-flit packets get 0.4 and 0.6. The immediate fall-back that this
+       change removes let such a stream share the adaptive and escape VCs.
+     - medium
+     - None to the rule, which keeps a head waiting for its adaptive VC as
+       finding U2 requires. No requirement figure depends on it, because the
+       interface bandwidth case issues one read request about every 6.4
+       cycles. The rate is stated in :doc:`router` (VC allocation) and listed
+       as a known issue. A fall-back at once when every considered adaptive
+       VC is held or unreported and the escape VC is free with all credits
+       would restore most of the short-packet rate, and it is left to the
+       patience sweep to measure before it is adopted.
+     - No test yet. A router test that streams one-flit packets on one
+       adaptive path and expects one packet per five cycles is needed.
+   * - U6
+     - Stream build. A receiver holds four refused packets on each
+       request-class VC. Data packet P1 for its tile takes the local escape
+       VC after the patience, which is reported at once, and U grants transit
+       packet Q behind it. Q can neither move nor fall back until the
+       receiver has formed a credit packet for a refused packet and P1 has
+       left. The specification said the local port always drains.
+     - low
+     - The specification states the wait for the stream build
+       (:doc:`router`, VC allocation). The wait is bounded by the forming of
+       the credit packets, so it is not a deadlock. Reporting local
+       allocations with the tail would cost the last hop its reuse and was
+       not chosen.
+     - No test yet. A stream mesh test with a misprogrammed flow at one
+       receiver and transit traffic through its router is needed.
+   * - U7
+     - The specification said a five-flit packet with its head in the next
+       buffer fits there with its tail, which four slots cannot hold. The
+       argument holds only because an adaptive VC on a router link is granted
+       with a credit. Without that condition six routers in a ring with
+       packets of four and five flits fill every buffer with no head at a
+       front, and nothing moves.
+     - low
+     - The specification states the credit condition (:doc:`router`, VC
+       allocation). VC allocation itself requires the credit for an adaptive
+       VC on a router link, not only port selection, and ``cld_vc_alloc``
+       asserts that such a VC is never granted without one.
+     - The new assertion in every router and mesh test, and the message
+       model of the rule (``make model``), which must grant adaptive VCs only
+       with a credit
