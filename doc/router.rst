@@ -521,7 +521,10 @@ the router ignores the report bits on credits from those ports.
 An allocation to an access point is reported only with the tail, because a
 target interface can stop taking flits for a long time (for example with
 every tracking entry in use). A transit head granted behind such a packet
-could neither move nor fall back to escape. In the memory build the local
+could neither move nor fall back to escape. The rule protects the adaptive
+VCs only. A packet for an access point that has fallen back to escape holds
+the escape buffer it waits in, and transit packets on that escape VC wait
+behind it for as long as the region stalls. In the memory build the local
 port always drains, because the reorder buffer reserves space before a
 request is issued. In the stream build a refused packet keeps an ejection
 buffer of the local port until its receiver has formed the credit packet
