@@ -472,16 +472,16 @@ follows:
      - Free. The VC is held from the head being granted to the tail being
        sent, and credits keep the next packet out of a full buffer.
    * - Adaptive, router-to-router link
-     - Free, and either all four credits are back or every head sent on the
-       VC has been reported by the downstream router
+     - Free with a credit, and either all four credits are back or every head
+       sent on the VC has been reported by the downstream router
    * - Adaptive, local or access-point link
      - Free
 
 An adaptive VC on a router link can thus be granted to the next packet while
 the downstream buffer still holds flits of the previous one, as long as that
-packet's head has been allocated onward there. VC allocation grants such a
-VC only when it also has a credit. Ejection links need neither condition,
-because their receivers consume every packet without routing it further.
+packet's head has been allocated onward there. Ejection links need neither
+condition, because their receivers consume every packet without routing it
+further.
 
 Allocation reports
 ~~~~~~~~~~~~~~~~~~

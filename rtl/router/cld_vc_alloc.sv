@@ -98,11 +98,7 @@ module cld_vc_alloc
 
         assign port_req[p][o][EscapeVc] = grantable[o][EscapeVc] &&
             (escape_own[p][o][EscapeVc] || escape_fallback[p][o][EscapeVc]);
-        // An adaptive VC to a router also needs a credit, so an allocated head always moves
-        // into the next buffer. The deadlock argument for reuse before the last credit rests
-        // on it.
         assign port_req[p][o][AdaptiveVc] = grantable[o][AdaptiveVc] &&
-            (ejection_i[o] || has_credit_q[o][AdaptiveVc]) &&
             req_valid_i[p][AdaptiveVc] && req_port_i[p][AdaptiveVc] == cld_port_t'(o) &&
             req_vc_i[p][AdaptiveVc] == cld_vc_t'(AdaptiveVc);
         assign port_req[p][o][ExpressVc] = grantable[o][ExpressVc] &&
@@ -244,7 +240,8 @@ module cld_vc_alloc
   // Derive the flags of the next cycle
   // Next cycle's count is the updated count less this cycle's send, which is charged then.
   // An adaptive VC to a router is grantable again with all credits back or with every head
-  // on it allocated onward downstream.
+  // on it allocated onward downstream. It also needs a credit, so an allocated head always
+  // moves into the next buffer, which the deadlock argument for this reuse rests on.
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int w = 0; w < NumVcs; w++) begin
@@ -252,7 +249,8 @@ module cld_vc_alloc
         full = credit_d[o][w] == FullCredit && !send[o][w];
         has_credit_d[o][w] = credit_d[o][w] > CreditWidth'(1) ||
             (credit_d[o][w] == CreditWidth'(1) && !send[o][w]);
-        grantable_d[o][w] = !busy_d[o][w] && (!tracked[o][w] || full || !unreported_d[o][w]);
+        grantable_d[o][w] = !busy_d[o][w] &&
+            (!tracked[o][w] || (has_credit_d[o][w] && (full || !unreported_d[o][w])));
       end
     end
   end
@@ -374,8 +372,9 @@ module cld_vc_alloc
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int w = 0; w < NumVcs; w++) begin
-        grantable_wrong[o][w] = grantable_q[o][w] != (!busy_q[o][w] &&
-            (!tracked[o][w] || credit_count[o][w] == FullCredit || !unreported_q[o][w]));
+        grantable_wrong[o][w] = grantable_q[o][w] != (!busy_q[o][w] && (!tracked[o][w] ||
+            (credit_count[o][w] != '0 &&
+             (credit_count[o][w] == FullCredit || !unreported_q[o][w]))));
         has_credit_wrong[o][w] = has_credit_q[o][w] != (credit_count[o][w] != '0);
         report_stray[o][w] = report[o][w] && heads_out_q[o][w] == '0;
         reuse_early[o][w] = allocated[o][w] && tracked[o][w] &&
