@@ -455,8 +455,9 @@ RTL.
        adaptive VCs wait for. PATIENCE resets to 8, above the 6 that the
        six-cycle hold needs. The shipped value is to be chosen by a sweep
        in the saturation run.
-     - ``router/reuse_window`` and ``router/reuse_window_patience7`` (a head
-       that waits for a VC in its reuse window and takes it), and the
+     - ``router/reuse_window``, ``router/reuse_window_patience7`` and
+       ``router/reuse_window_patience6`` (a head that waits for a VC in its
+       reuse window and takes it), and the
        saturation sweep over patience values with the fall-back share
        (``make measure``)
    * - U3
@@ -469,7 +470,7 @@ RTL.
      - An allocation to an access-point port is reported only with the
        switch grant of the packet's tail.
      - ``router/reuse_kinds_access_point`` and ``router/reuse_kinds_edge``
-       (report at the tail grant), and ``mesh/*stalled*``, a stalled region
+       (report with the tail's credit), and ``mesh/*stalled*``, a stalled region
        port with transit traffic through the access-point router
    * - U4
      - The deadlock of R1 needs full buffers that each hold the tail part of
@@ -501,8 +502,9 @@ RTL.
        VC is held or unreported and the escape VC is free with all credits
        would restore most of the short-packet rate, and it is left to the
        patience sweep to measure before it is adopted.
-     - No test yet. A router test that streams one-flit packets on one
-       adaptive path and expects one packet per five cycles is needed.
+     - ``router/reuse_stream_single`` and ``router/reuse_stream_rsp_single``
+       (one-flit packets, 0.19 to 0.20 flit per cycle), and
+       ``router/reuse_stream_pair`` (two-flit packets, 0.39 to 0.40)
    * - U6
      - Stream build. A receiver holds four refused packets on each
        request-class VC. Data packet P1 for its tile takes the local escape
