@@ -97,8 +97,9 @@ Ports
 
 Port numbers are those of ``cld_pkg``: 0 north, 1 east, 2 south, 3 west and
 4 local. Inputs on an absent port are ignored. A flit there is dropped, gets no
-credit and raises no error, so the value on such a port does not matter (the
-mesh ties it to zero). No flit or credit is ever sent on an absent port.
+credit and raises no error, and credits and allocation reports there are
+ignored, so the value on such a port does not matter (the mesh ties it to
+zero). No flit or credit is ever sent on an absent port.
 
 Links and credits
 -----------------

@@ -70,6 +70,7 @@ module cld_router
   // Output VC state
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_grantable;
   logic           [NumPorts-1:0]                                report_enable;
+  credit_t        [NumPorts-1:0]                                credit_back;
   logic           [NumPorts-1:0]                                region_port;
   logic           [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit;
   logic           [NumPorts-1:0][NumVcs-1:0]                    out_has_credit;
@@ -218,6 +219,11 @@ module cld_router
   // Summarize output VCs
   assign out_ready = out_grantable & out_has_credit;
 
+  // Ignore credits and reports on absent ports
+  for (genvar o = 0; o < NumPorts; o++) begin : gen_credit_back
+    assign credit_back[o] = port_present_i[o] ? out_credit_i[o] : '0;
+  end
+
   // Build switch requests
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -276,7 +282,7 @@ module cld_router
       .sent_vc_i(sent_vc),
       .sent_head_i(sent_head),
       .sent_tail_i(sent_tail),
-      .credit_i(out_credit_i),
+      .credit_i(credit_back),
       .grantable_o(out_grantable),
       .has_credit_o(out_has_credit),
       .credit_o(out_credit),
