@@ -470,8 +470,9 @@ RTL.
      - An allocation to an access-point port is reported only with the
        switch grant of the packet's tail.
      - ``router/reuse_kinds_access_point`` and ``router/reuse_kinds_edge``
-       (report with the tail's credit), and ``mesh/*stalled*``, a stalled region
-       port with transit traffic through the access-point router
+       (report with the tail's credit), and ``mesh/small_stalled_access_point``
+       and ``mesh_default/stalled_access_point`` (a stalled region port with
+       transit traffic through the access-point router)
    * - U4
      - The deadlock of R1 needs full buffers that each hold the tail part of
        one packet and the head part of the next, so packets must average
@@ -482,9 +483,11 @@ RTL.
      - low
      - The model uses every packet length from one flit to the buffer depth
        plus one, and the mesh tests mix packet lengths under overload.
-     - The three variants of the message model (``make model``), and
-       ``mesh/*ring*`` and the mixed-length overload runs with the watchdog
-       armed
+     - The three variants of the message model (``make model``),
+       ``mesh/small_adaptive_ring``, ``mesh/small_adaptive_ring_three_hops``
+       and ``mesh_default/adaptive_ring_region``, and the mixed-length
+       overload runs ``mesh/small_overload`` and
+       ``mesh/small_overload_at_saturation`` with the watchdog armed
    * - U5
      - One input of U streams one-flit packets through D on the request
        adaptive VC, with one port in the mask. P1 is granted in cycle 0, D
