@@ -411,7 +411,9 @@ The wait count runs in every cycle in which the head is at the front of its
 VC without an output VC, also in cycles in which it asked for a qualifying
 adaptive VC and lost VC allocation to another input. A head that has waited
 for the patience or longer therefore falls back in the first cycle in which
-no port qualifies. The count is cleared when the head is granted.
+no port qualifies. The count is cleared when the head is granted. A granted
+head keeps its output VC until its tail has been sent and never falls back
+afterwards.
 
 The patience must cover the shortest time for which one packet keeps an
 adaptive VC on a router link from the next head. A five-flit packet granted
@@ -592,7 +594,8 @@ not only in port selection.
 Every packet of this design is at most five flits (a header and at most four
 data flits). Senders at the ``cld_mesh`` ports must keep to this limit. The
 router does not enforce it, and a longer packet on an adaptive VC can
-deadlock the network. The router's assertions flag such a packet in
+deadlock the network. The message model of the rule (``make model``) finds
+such a deadlock with packets of the buffer depth plus two flits. The router's assertions flag such a packet in
 simulation.
 
 Switch allocation
