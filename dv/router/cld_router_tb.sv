@@ -13,6 +13,9 @@ module cld_router_tb;
   localparam int CreditTurn = CreditLoop - CreditDelay;
   localparam int ErrorLimit = 20;
   localparam int HistoryDepth = 8;
+  localparam int ReportDelay = 2;
+  localparam int RuleTurn = CreditTurn;
+  localparam int PatienceReset = 8;
 
   typedef struct {
     int in_port;
@@ -33,6 +36,13 @@ module cld_router_tb;
     int out_port;
     cld_vc_t out_vc;
     int flits_out;
+    bit report_owed;
+    bit ap_eject;
+    longint report_earliest;
+    longint report_at;
+    longint head_credit_at;
+    longint tail_credit_at;
+    longint report_in_at;
   } packet_t;
 
   typedef struct {
@@ -58,6 +68,12 @@ module cld_router_tb;
     cld_endpoint_t dst;
     longint sent;
   } bad_flit_t;
+
+  typedef struct {
+    int id;
+    longint due;
+    longint ordinal;
+  } report_due_t;
 
   typedef struct {
     longint in_sent;
@@ -190,6 +206,28 @@ module cld_router_tb;
   int credit_delay;
   int due_lateness;
 
+  // Allocation reports the bench owes the router, per output port and class
+  report_due_t report_queue[NumPorts][NumClasses][$];
+  longint flits_sent_out[NumPorts][NumVcs];
+  longint credits_back[NumPorts][NumVcs];
+  int heads_out[NumPorts][NumClasses];
+  int reports_back[NumPorts][NumClasses];
+  longint reports_caught_at[NumPorts][NumClasses];
+  bit hold_report[NumPorts][NumClasses];
+  int report_delay_max;
+  int report_late_percent;
+  int report_tail_percent;
+  int next_report_late;
+  bit report_noise;
+  int reuse_grants;
+  int late_reports;
+
+  // Heads the router owes a report for, per input port and class
+  int report_expect[NumPorts][NumClasses][$];
+  bit free_upstream;
+  int reuse_sends;
+  int reports_checked;
+
   // Report and stop
 
   function automatic void fail(string message);
@@ -260,6 +298,15 @@ module cld_router_tb;
 
   function automatic bit is_ejection(int port);
     return port == PortLocal || (port < NumDirs && present[port] && region[port]);
+  endfunction
+
+  function automatic bit access_point_here(cld_endpoint_t dst);
+    return dst.node == node_id && dst.port < NumDirs && region[dst.port];
+  endfunction
+
+  // Only ports that face a router carry allocation reports
+  function automatic bit reports_from(int port);
+    return is_link_port(port);
   endfunction
 
   // Return 1 when the packet must be sunk at this router
@@ -355,6 +402,15 @@ module cld_router_tb;
         outstanding[p][v] = 0;
         empty_since[p][v] = 0;
         open_packet[p][v] = -1;
+        flits_sent_out[p][v] = 0;
+        credits_back[p][v] = 0;
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        report_queue[p][c].delete();
+        report_expect[p][c].delete();
+        heads_out[p][c] = 0;
+        reports_back[p][c] = 0;
+        reports_caught_at[p][c] = -100;
       end
     end
     cfg_queue.delete();
@@ -380,6 +436,7 @@ module cld_router_tb;
     for (int p = 0; p < NumPorts; p++) begin
       if (out_flit[p].valid === 1'b1) fail($sformatf("output %0d sends a flit in reset", p));
       if (in_credit[p].valid === 1'b1) fail($sformatf("input %0d returns a credit in reset", p));
+      if (in_credit[p].report !== '0) fail($sformatf("input %0d sends a report in reset", p));
     end
     if (route_err.valid === 1'b1) fail("route error reported in reset");
     if (cfg_rsp.ack === 1'b1) fail("configuration response in reset");
@@ -396,6 +453,10 @@ module cld_router_tb;
     int escape;
     int next_node;
     bit response;
+    bit out_class;
+    bit by_empty;
+    bit by_report;
+    int late;
     packet = packets[id];
     kind = vc_kind(packet.vc);
     response = rsp_class(packet.vc);
@@ -455,16 +516,37 @@ module cld_router_tb;
       end
     end
 
-    // Check an adaptive VC on a router link starts empty
+    // Check an adaptive VC on a router link is granted empty or with every head reported
     if (vc_kind(flit.vc) == 1 && is_link_port(port)) begin
-      if (outstanding[port][flit.vc] != 1 || empty_since[port][flit.vc] > now - 2)
+      out_class = rsp_class(flit.vc);
+      by_empty = outstanding[port][flit.vc] == 1 && empty_since[port][flit.vc] <= now - RuleTurn;
+      by_report = reports_back[port][out_class] == heads_out[port][out_class] &&
+          reports_caught_at[port][out_class] <= now - RuleTurn;
+      if (!by_empty && !by_report)
         fail($sformatf(
-             "packet %0d granted adaptive VC %0d of port %0d with %0d flits downstream",
+             "packet %0d granted adaptive VC %0d of port %0d with %0d flits downstream and %0d heads unreported",
              id,
              flit.vc,
              port,
-             outstanding[port][flit.vc] - 1
+             outstanding[port][flit.vc] - 1,
+             heads_out[port][out_class] - reports_back[port][out_class]
              ));
+      if (!by_empty) reuse_grants++;
+
+      // Owe a report at a random lateness, never after the head's own credit, or with the
+      // tail's credit as a downstream access point reports
+      late = chance(report_late_percent) ? pick(report_delay_max + 1) : 0;
+      if (next_report_late >= 0) late = next_report_late;
+      next_report_late = -1;
+      if (late > 0) late_reports++;
+      if (chance(report_tail_percent))
+        report_queue[port][out_class].push_back(
+            '{id: id, due: CycleLimit * 2,
+            ordinal: flits_sent_out[port][flit.vc] - 2 + packet.length});
+      else
+        report_queue[port][out_class].push_back('{id: id, due: now + ReportDelay + late,
+                                                ordinal: flits_sent_out[port][flit.vc] - 1});
+      heads_out[port][out_class]++;
     end
 
     // Check the next-hop route
@@ -517,6 +599,16 @@ module cld_router_tb;
            packet.in_port,
            port
            ));
+    // Check a head that passed at zero load was reported with its credit
+    if (packet.report_owed && !packet.ap_eject && now - packet.head_in == HopLatency &&
+        packet.report_at >= 0 && packet.report_at != packet.head_in + 2)
+      fail_once("zero-load report", $sformatf(
+                "packet %0d passed in %0d cycles but was reported at %0d, expected %0d",
+                id,
+                HopLatency,
+                packet.report_at,
+                packet.head_in + 2
+                ));
     packets[id].head_out = now;
     packets[id].out_port = port;
     packets[id].out_vc   = flit.vc;
@@ -538,6 +630,7 @@ module cld_router_tb;
     if (outstanding[port][flit.vc] >= VcDepth)
       fail($sformatf("output %0d VC %0d sent a flit without a credit", port, flit.vc));
     outstanding[port][flit.vc]++;
+    flits_sent_out[port][flit.vc]++;
     extra = chance(extra_delay_percent) ? pick(extra_delay_max + 1) : 0;
     credit_queue[port].push_back('{due: now + credit_delay + extra, vc: flit.vc});
     cum_out_flits++;
@@ -708,6 +801,61 @@ module cld_router_tb;
            ));
   endtask
 
+  // Match an allocation report to the oldest unreported adaptive head of its input and class
+
+  task automatic check_report(int port, int report_class, longint now);
+    int id;
+    reports_checked++;
+    if (!present[port] || !reports_from(port)) begin
+      fail_once("report on port", $sformatf(
+                "input %0d sends a class %0d report where none is specified", port, report_class));
+      return;
+    end
+    if (report_expect[port][report_class].size() == 0) begin
+      fail_once(
+          "report without head", $sformatf(
+          "input %0d sends a class %0d report with no unreported adaptive head", port, report_class
+          ));
+      return;
+    end
+    id = report_expect[port][report_class].pop_front();
+    packets[id].report_at = now;
+    if (trace)
+      $display("[%0d] report from input %0d class %0d for packet %0d", now, port, report_class, id);
+    if (now < packets[id].report_earliest)
+      fail_once("early report", $sformatf(
+                "packet %0d on input %0d reported at %0d, before it could be allocated at %0d",
+                id,
+                port,
+                now,
+                packets[id].report_earliest
+                ));
+    if (packets[id].sink && packets[id].head_credit_at != now)
+      fail_once("sink report", $sformatf(
+                "unroutable packet %0d on input %0d reported at %0d, its head sunk at %0d",
+                id,
+                port,
+                now,
+                packets[id].head_credit_at
+                ));
+    if (packets[id].ap_eject && packets[id].tail_credit_at != now)
+      fail_once("access point report", $sformatf(
+                "packet %0d to access point %0d reported at %0d, its tail freed at %0d",
+                id,
+                packets[id].dst.port,
+                now,
+                packets[id].tail_credit_at
+                ));
+    if (!packets[id].ap_eject && packets[id].head_credit_at >= 0 && packets[id].head_credit_at != now)
+      fail_once("late report", $sformatf(
+                "packet %0d on input %0d reported at %0d, after its head was freed at %0d",
+                id,
+                port,
+                now,
+                packets[id].head_credit_at
+                ));
+  endtask
+
   // Sample the outputs of one cycle
 
   task automatic observe(longint now);
@@ -716,6 +864,8 @@ module cld_router_tb;
     history_t back3;
     flit_record_t record;
     bit quiet;
+    int freed_now[$];
+    int id;
 
     // Check output flits and route errors
     for (int p = 0; p < NumPorts; p++) if (out_flit[p].valid) check_flit(p, out_flit[p], now);
@@ -774,10 +924,53 @@ module cld_router_tb;
               leaving[p] = record;
               leaving_at[p] = now + 1;
             end
+            if (record.index == 0) packets[record.id].head_credit_at = now;
+            if (record.index == packets[record.id].length - 1)
+              packets[record.id].tail_credit_at = now;
+            freed_now.push_back(record.id);
+
+            // A head behind the freed flit is allocated one cycle later at the earliest
+            if (in_fifo[p][in_credit[p].vc].size() > 0 && in_fifo[p][in_credit[p].vc][0].index == 0)
+              packets[in_fifo[p][in_credit[p].vc][0].id].report_earliest = max_cycle(
+                  packets[in_fifo[p][in_credit[p].vc][0].id].report_earliest, now + 1
+              );
           end
         end
         cum_in_credit++;
         last_progress = now;
+      end
+    end
+
+    // Check the allocation reports of the router
+    for (int p = 0; p < NumPorts; p++) begin
+      if (in_credit[p].report === '0) continue;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (in_credit[p].report[c] !== 1'b1) continue;
+        check_report(p, c, now);
+      end
+    end
+
+    // Check every freed head and access-point tail was reported by now
+    foreach (freed_now[i]) begin
+      id = freed_now[i];
+      if (!packets[id].report_owed) continue;
+      if (packets[id].ap_eject) begin
+        if (packets[id].tail_credit_at == now && packets[id].report_at != now)
+          fail_once("access point report", $sformatf(
+                    "packet %0d to access point %0d: tail freed at %0d, report at %0d",
+                    id,
+                    packets[id].dst.port,
+                    now,
+                    packets[id].report_at
+                    ));
+      end else if (packets[id].head_credit_at == now && packets[id].report_at < 0) begin
+        fail_once("missing report", $sformatf(
+                  "packet %0d on input %0d VC %0d: head freed at %0d without an allocation report",
+                  id,
+                  packets[id].in_port,
+                  packets[id].vc,
+                  now
+                  ));
       end
     end
 
@@ -826,6 +1019,12 @@ module cld_router_tb;
     if (quiet && idle !== 1'b1) fail("idle_o low with nothing buffered");
   endtask
 
+  // Start an adaptive head on a router link only by the rule an upstream router follows
+  function automatic bit upstream_may_start(int port, cld_vc_t vc);
+    if (free_upstream || vc_kind(vc) != 1 || !is_link_port(port)) return 1'b1;
+    return send_credit[port][vc] == VcDepth || report_expect[port][rsp_class(vc)].size() == 0;
+  endfunction
+
   // Drive the inputs of one cycle
 
   task automatic drive_cfg(longint now);
@@ -864,6 +1063,8 @@ module cld_router_tb;
 
   task automatic drive_credits(longint now);
     cld_credit_t credit;
+    report_due_t entry;
+    bit forced;
     for (int p = 0; p < NumPorts; p++) begin
       credit = '0;
       for (int i = 0; i < credit_queue[p].size(); i++) begin
@@ -878,11 +1079,32 @@ module cld_router_tb;
           released_at[p][credit.vc] = now;
           credit_queue[p].delete(i);
           outstanding[p][credit.vc]--;
+          credits_back[p][credit.vc]++;
           if (outstanding[p][credit.vc] == 0) empty_since[p][credit.vc] = now;
           cum_out_credit++;
           break;
         end
       end
+
+      // Report the oldest unreported head when due, and at the latest with its own credit
+      for (int c = 0; c < NumClasses; c++) begin
+        if (report_queue[p][c].size() == 0) continue;
+        entry  = report_queue[p][c][0];
+        forced = credits_back[p][class_vc(c==1, 1)] > entry.ordinal;
+        if (forced || (!hold_report[p][c] && entry.due <= now)) begin
+          credit.report[c] = 1'b1;
+          void'(report_queue[p][c].pop_front());
+          reports_back[p][c]++;
+          reports_caught_at[p][c] = now;
+          packets[entry.id].report_in_at = now;
+          if (trace)
+            $display("[%0d] report to output %0d class %0d for packet %0d", now, p, c, entry.id);
+        end
+      end
+
+      // Drive stray report bits on the interface links, which the router ignores
+      if (report_noise && present[p] && !is_link_port(p))
+        credit.report = NumClasses'(next_random());
       out_credit[p] <= credit;
     end
   endtask
@@ -933,7 +1155,10 @@ module cld_router_tb;
       candidates.delete();
       for (int v = 0; v < NumVcs; v++) begin
         if (current[p][v] >= 0 && send_credit[p][v] > 0 && now >= next_send[p][v] &&
-            (next_flit[p][v] == 0 || now >= packets[current[p][v]].body_at))
+            (next_flit[p][v] == 0 || now >= packets[current[p][v]].body_at) &&
+            (next_flit[p][v] != 0 || upstream_may_start(
+                p, cld_vc_t'(v)
+            )))
           candidates.push_back(v);
       end
       if (candidates.size() > 0 && pick(1000) < send_rate) begin
@@ -968,6 +1193,15 @@ module cld_router_tb;
           packets[id].head_in = now;
           if (packets[id].sink) sink_queue.push_back(id);
           if (packets[id].sink) sink_head = 1'b1;
+
+          // Expect a report for every adaptive head
+          if (vc_kind(flit.vc) == 1 && reports_from(p)) begin
+            if (in_fifo[p][vc].size() > 0 && is_link_port(p)) reuse_sends++;
+            packets[id].report_owed = 1'b1;
+            packets[id].ap_eject = access_point_here(packets[id].dst) && !packets[id].sink;
+            packets[id].report_earliest = now + 2;
+            report_expect[p][rsp_class(flit.vc)].push_back(id);
+          end
         end
         if (flit.tail) packets[id].tail_in = now;
         in_fifo[p][vc].push_back('{id: id, index: index, sent: now});
@@ -1043,6 +1277,24 @@ module cld_router_tb;
           );
       end
       if (pending[p].size() > 0) $display("  input %0d: %0d packets waiting", p, pending[p].size());
+      for (int c = 0; c < NumClasses; c++) begin
+        if (report_expect[p][c].size() > 0)
+          $display(
+              "  input %0d class %0d: %0d heads unreported, first packet %0d",
+              p,
+              c,
+              report_expect[p][c].size(),
+              report_expect[p][c][0]
+          );
+        if (report_queue[p][c].size() > 0)
+          $display(
+              "  output %0d class %0d: %0d reports owed, first packet %0d",
+              p,
+              c,
+              report_queue[p][c].size(),
+              report_queue[p][c][0].id
+          );
+      end
     end
     foreach (sink_queue[i]) $display("  unreported unroutable packet %0d", sink_queue[i]);
     for (int i = first_live_id; i < packet_count; i++) begin
@@ -1166,7 +1418,14 @@ module cld_router_tb;
         done: 1'b0,
         out_port: -1,
         out_vc: '0,
-        flits_out: 0
+        flits_out: 0,
+        report_owed: 1'b0,
+        ap_eject: 1'b0,
+        report_earliest: -1,
+        report_at: -1,
+        head_credit_at: -1,
+        tail_credit_at: -1,
+        report_in_at: -1
     };
     pending[in_port].push_back(id);
     return id;
@@ -1375,8 +1634,15 @@ module cld_router_tb;
     int vcs[$];
     int length;
     for (int v = 0; v < NumVcs; v++) if (vc_mask[v]) vcs.push_back(v);
+    if (!$test$plusargs("report_percent")) begin
+      report_late_percent = 40;
+      report_delay_max = 8;
+      report_tail_percent = 20;
+    end
     $display("[%0d] random traffic: %0d packets, send rate %0d per mille, credit delay up to %0d",
              cycle, total, send_rate, extra_delay_max);
+    $display("[%0d] reports late in %0d%% of heads by up to %0d cycles, with the tail in %0d%%",
+             cycle, report_late_percent, report_delay_max, report_tail_percent);
     for (int i = 0; i < total; i++) begin
 
       // Drain and rewrite the tables at the start of each phase
@@ -1405,8 +1671,9 @@ module cld_router_tb;
             sunk_count
         );
       if (i % 500 == 250) begin
-        patience = PatienceWidth'(1 + pick(8));
+        patience = PatienceWidth'(1 + pick(10));
         extra_delay_percent = pick(60);
+        if (!$test$plusargs("report_percent")) report_late_percent = pick(80);
       end
     end
     wait_quiet("random traffic");
@@ -1451,6 +1718,15 @@ module cld_router_tb;
         vc_flits[PortEast][3], vc_flits[PortEast][4], vc_flits[PortEast][5]);
     if (rate < min_rate || rate > max_rate)
       fail($sformatf("stream rate %0d per 1000 cycles outside %0d to %0d", rate, min_rate, max_rate
+           ));
+
+    // Check an adaptive stream stays on its VC, because no head waits out its patience
+    if (vc_kind(vc) == 1 && vc_flits[PortEast][class_vc(rsp_class(vc), 0)] != 0)
+      fail($sformatf(
+           "%0d flits of the adaptive stream fell back to escape",
+           vc_flits[PortEast][class_vc(
+               rsp_class(vc), 0
+           )]
            ));
     wait_quiet("stream");
   endtask
@@ -1820,17 +2096,11 @@ module cld_router_tb;
     end
   endtask
 
-  // Adaptive reuse of a non-empty downstream buffer and patience on a held link VC
-  task automatic test_adaptive_reuse(bit check_patience, int value);
+  // Route a destination two hops east through the east adaptive VC, with escape to the north
+  task automatic reuse_route(output int dest);
     cld_table_entry_t entry;
-    int dest;
-    int first;
-    int blocked;
-    int last;
-    longint latency;
     dest = neighbour(CFG, neighbour(CFG, int'(node_id), PortEast), PortEast);
     load_tables(0);
-    patience = PatienceWidth'(value);
     drain = 1'b1;
     entry = '{
         adaptive: 4'b0010,
@@ -1842,40 +2112,353 @@ module cld_router_tb;
     write_entry(node_id, dest, entry);
     cfg_flush();
     drain = 1'b0;
-    for (int c = 0; c < 2; c++) begin
-      $display("[%0d] class %0d: first packet takes the east adaptive VC, its credits held", cycle,
-               c);
-      hold[PortEast][class_vc(c==1, 1)] = 1'b1;
-      first = send_packet(PortWest, class_vc(c == 1, 1), endpoint(dest, PortLocal), 3);
-      run_cycles(12);
-      if (!packets[first].done || packets[first].out_port != PortEast ||
-          packets[first].out_vc != class_vc(
-              c == 1, 1
-          ))
-        fail($sformatf("packet %0d did not take the free east adaptive VC", first));
+    extra_delay_percent = 0;
+    send_rate = 1000;
+  endtask
 
-      $display("[%0d] second packet must not join it in the downstream buffer", cycle);
-      blocked = send_packet(PortWest, class_vc(c == 1, 1), endpoint(dest, PortLocal), 3);
-      run_cycles(value + 30);
-      latency = packets[blocked].head_out - packets[blocked].head_in;
-      $display("[%0d] second packet left on port %0d VC %0d after %0d cycles", cycle,
-               packets[blocked].out_port, packets[blocked].out_vc, latency);
-      if (!packets[blocked].done || packets[blocked].out_port != PortNorth)
-        fail($sformatf("packet %0d did not fall back to the north escape VC", blocked));
-      // The held adaptive VC is not grantable, so patience must not delay the fall-back
-      if (check_patience && latency != HopLatency)
-        fail(
-            $sformatf(
-            "fall-back after %0d cycles with patience %0d, expected %0d", latency, value, HopLatency
-            ));
+  task automatic wait_out(int id);
+    longint start;
+    start = cycle;
+    while (packets[id].tail_out < 0 && packets[id].head_out < 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) begin
+        dump_state();
+        $display("FAIL %s: packet %0d never left", test_name, id);
+        $fatal(1);
+      end
+    end
+  endtask
 
-      $display("[%0d] release the credits, the next packet takes the adaptive VC again", cycle);
-      hold[PortEast][class_vc(c==1, 1)] = 1'b0;
-      run_cycles(10);
-      last = send_packet(PortWest, class_vc(c == 1, 1), endpoint(dest, PortLocal), 2);
-      wait_quiet("adaptive reuse");
-      if (packets[last].out_port != PortEast || packets[last].out_vc != class_vc(c == 1, 1))
-        fail($sformatf("packet %0d did not take the empty east adaptive VC", last));
+  task automatic wait_tail_out(int id);
+    longint start;
+    start = cycle;
+    while (packets[id].tail_out < 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) begin
+        dump_state();
+        $display("FAIL %s: the tail of packet %0d never left", test_name, id);
+        $fatal(1);
+      end
+    end
+  endtask
+
+  // Release a held report so that it is on the link in the given cycle
+  task automatic release_report(int port, int report_class, longint at);
+    if (at <= cycle) fail($sformatf("report release at %0d is not in the future", at));
+    wait_until(at - 1);
+    hold_report[port][report_class] = 1'b0;
+  endtask
+
+  // Check where and when a waiting adaptive head left: the east adaptive VC when it
+  // qualifies no later than the patience runs out, else the north escape VC
+  task automatic check_reuse_or_fall(int id, longint reuse_at, string step);
+    longint fall_at;
+    bit response;
+    response = rsp_class(packets[id].vc);
+    fall_at  = packets[id].head_in + HopLatency + patience;
+    if (reuse_at <= fall_at) begin
+      if (packets[id].out_port != PortEast || packets[id].out_vc != packets[id].vc ||
+          packets[id].head_out != reuse_at)
+        fail($sformatf(
+             "%s: packet %0d left on port %0d VC %0d at %0d, expected the east adaptive VC at %0d",
+             step,
+             id,
+             packets[id].out_port,
+             packets[id].out_vc,
+             packets[id].head_out,
+             reuse_at
+             ));
+    end else if (packets[id].out_port != PortNorth || packets[id].out_vc != class_vc(
+            response, 0
+        ) || packets[id].head_out != fall_at) begin
+      fail($sformatf(
+           "%s: packet %0d left on port %0d VC %0d at %0d, expected the north escape VC at %0d",
+           step,
+           id,
+           packets[id].out_port,
+           packets[id].out_vc,
+           packets[id].head_out,
+           fall_at
+           ));
+    end
+  endtask
+
+  // Hold the east credits so that a second head can take the east adaptive VC only by the
+  // report of the first, which comes at a growing lateness
+  task automatic test_adaptive_reuse();
+    int dest;
+    int first;
+    int second;
+    int grants_before;
+    longint reuse_at;
+    cld_vc_t vc;
+    reuse_route(dest);
+    for (int c = 0; c < NumClasses; c++) begin
+      vc = class_vc(c == 1, 1);
+      for (int late = 0; late <= int'(patience) + 2; late++) begin
+        $display("[%0d] class %0d: east credits held, report %0d cycles late, patience %0d", cycle,
+                 c, late, patience);
+        hold[PortEast][vc] = 1'b1;
+        next_report_late = late;
+        grants_before = reuse_grants;
+        first = send_packet(PortWest, vc, endpoint(dest, PortLocal), 3, cycle + 2);
+        second = send_packet(PortSouth, vc, endpoint(dest, PortLocal), 2, cycle + 3);
+        wait_out(second);
+        run_cycles(4);
+        reuse_at = max_cycle(packets[second].head_in + HopLatency, packets[first].tail_out + 1);
+        reuse_at = max_cycle(reuse_at, packets[first].report_in_at + RuleTurn);
+        check_reuse_or_fall(second, reuse_at, "reuse behind a reported head");
+        if (packets[second].out_vc == vc && reuse_grants != grants_before + 1)
+          fail("the second packet took the adaptive VC, but not by its report");
+        hold[PortEast][vc] = 1'b0;
+        wait_quiet("adaptive reuse");
+      end
+    end
+    $display("[%0d] %0d adaptive grants by report", cycle, reuse_grants);
+    if (reuse_grants == 0) fail("no adaptive VC was granted by report");
+  endtask
+
+  // A head that arrives while a five-flit packet holds the east adaptive VC takes it
+  // after the tail instead of falling back, for any patience that covers the hold
+  task automatic test_reuse_window();
+    int dest;
+    int first;
+    int second;
+    int taken;
+    longint reuse_at;
+    cld_vc_t vc;
+    reuse_route(dest);
+    taken = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      vc = class_vc(c == 1, 1);
+      for (int offset = 1; offset <= 4; offset++) begin
+        $display("[%0d] class %0d: second head %0d cycles behind a five-flit packet, patience %0d",
+                 cycle, c, offset, patience);
+        first = send_packet(PortWest, vc, endpoint(dest, PortLocal), 5, cycle + 2);
+        second =
+            send_packet(PortSouth, vc, endpoint(dest, PortLocal), 1 + pick(5), cycle + 2 + offset);
+        wait_quiet("reuse window");
+        reuse_at = max_cycle(packets[second].head_in + HopLatency, packets[first].tail_out + 1);
+        check_reuse_or_fall(second, reuse_at, "reuse window");
+        if (packets[second].out_vc == vc) taken++;
+      end
+    end
+    $display("[%0d] %0d of 8 heads took the adaptive VC after the tail ahead", cycle, taken);
+    if (patience >= 7 && taken != 8) fail("a head fell back with a patience that covers the hold");
+  endtask
+
+  // Keep the report of the first packet back: the second falls back after its patience,
+  // and a third takes the adaptive VC once the report arrives
+  task automatic test_reuse_outstanding();
+    int dest;
+    int first;
+    int second;
+    int third;
+    longint report_at;
+    cld_vc_t vc;
+    reuse_route(dest);
+    for (int c = 0; c < NumClasses; c++) begin
+      vc = class_vc(c == 1, 1);
+      for (int round = 0; round < 3; round++) begin
+        $display("[%0d] class %0d: report held, east credits held, patience %0d", cycle, c,
+                 patience);
+        hold[PortEast][vc] = 1'b1;
+        hold_report[PortEast][c] = 1'b1;
+        first = send_packet(PortWest, vc, endpoint(dest, PortLocal), 3, cycle + 2);
+        second = send_packet(PortSouth, vc, endpoint(dest, PortLocal), 1 + pick(3), cycle + 3);
+        wait_tail_out(second);
+        run_cycles(4);
+        check_reuse_or_fall(second, CycleLimit, "report outstanding");
+        if (packets[first].report_in_at >= 0) fail("the held report was sent");
+
+        // Release the report while a third head waits for the VC
+        third = send_packet(PortSouth, vc, endpoint(dest, PortLocal), 1, cycle + 2);
+        report_at = cycle + 4 + round;
+        release_report(PortEast, c, report_at);
+        wait_out(third);
+        run_cycles(2);
+        check_reuse_or_fall(third, max_cycle(
+                            packets[third].head_in + HopLatency, report_at + RuleTurn),
+                            "report released");
+        hold[PortEast][vc] = 1'b0;
+        wait_quiet("report outstanding");
+      end
+    end
+  endtask
+
+  // A head whose adaptive VC is held by a packet stuck on credits waits out its patience
+  task automatic test_patience_held();
+    int dest;
+    int first;
+    int second;
+    cld_vc_t vc;
+    reuse_route(dest);
+    for (int c = 0; c < NumClasses; c++) begin
+      vc = class_vc(c == 1, 1);
+      for (int round = 0; round < 3; round++) begin
+        $display("[%0d] class %0d: five-flit packet holds the east adaptive VC, patience %0d",
+                 cycle, c, patience);
+        hold[PortEast][vc] = 1'b1;
+        first = send_packet(PortWest, vc, endpoint(dest, PortLocal), 5, cycle + 2);
+        second =
+            send_packet(PortSouth, vc, endpoint(dest, PortLocal), 1 + pick(3), cycle + 3 + round);
+        wait_tail_out(second);
+        run_cycles(4);
+        if (packets[first].tail_out >= 0)
+          fail("the tail of the first packet left without a credit");
+        check_reuse_or_fall(second, CycleLimit, "adaptive VC held");
+        hold[PortEast][vc] = 1'b0;
+        wait_quiet("adaptive VC held");
+      end
+    end
+  endtask
+
+  // Send a head to the router in the cycles around the arrival of the report it waits for
+  task automatic test_reuse_report_cycle();
+    int dest;
+    int first;
+    int second;
+    longint start;
+    longint report_at;
+    cld_vc_t vc;
+    reuse_route(dest);
+    for (int c = 0; c < NumClasses; c++) begin
+      vc = class_vc(c == 1, 1);
+      for (int offset = -3; offset <= 3; offset++) begin
+        $display("[%0d] class %0d: head sent %0d cycles after the report of the packet ahead",
+                 cycle, c, offset);
+        hold[PortEast][vc] = 1'b1;
+        hold_report[PortEast][c] = 1'b1;
+        first = send_packet(PortWest, vc, endpoint(dest, PortLocal), 1 + pick(3), cycle + 2);
+        wait_tail_out(first);
+        start = cycle + 6;
+        report_at = start - offset;
+        second = send_packet(PortSouth, vc, endpoint(dest, PortLocal), 1, start);
+        release_report(PortEast, c, report_at);
+        wait_out(second);
+        run_cycles(2);
+        if (packets[second].head_in != start)
+          fail($sformatf("head went in at %0d, not at %0d", packets[second].head_in, start));
+        check_reuse_or_fall(second, max_cycle(start + HopLatency, report_at + RuleTurn),
+                            "head around a report");
+        hold[PortEast][vc] = 1'b0;
+        wait_quiet("head around a report");
+      end
+    end
+  endtask
+
+  // Send a head on an adaptive input VC behind a packet that this router has allocated
+  // each kind of output, as an upstream router may once the packet is reported
+  task automatic test_reuse_kinds();
+    cld_table_entry_t entry;
+    int in_port;
+    int held_port;
+    int first;
+    int second;
+    int ap_port;
+    int escape_dest;
+    int sink_dest;
+    int adaptive_dest;
+    int sends_before;
+    int kinds;
+    cld_endpoint_t first_dst;
+    cld_endpoint_t second_dst;
+    cld_vc_t vc;
+    cld_vc_t held_vc;
+    string kind_name;
+    reuse_route(adaptive_dest);
+    in_port = is_link_port(PortWest) ? PortWest : PortSouth;
+    ap_port = -1;
+    for (int d = 0; d < NumDirs; d++) if (is_ejection(d)) ap_port = d;
+
+    // Give one destination an empty mask and one an invalid entry
+    escape_dest = (int'(node_id) + 17) % int'(MaxNodes);
+    sink_dest = (int'(node_id) + 19) % int'(MaxNodes);
+    drain = 1'b1;
+    entry = '{
+        adaptive: 4'b0000,
+        rsp_escape: PortEast,
+        rsp_valid: 1'b1,
+        req_escape: PortEast,
+        req_valid: 1'b1
+    };
+    write_entry(node_id, escape_dest, entry);
+    write_entry(node_id, sink_dest, '0);
+    cfg_flush();
+    drain = 1'b0;
+    kinds = (ap_port >= 0) ? 5 : 4;
+    for (int c = 0; c < NumClasses; c++) begin
+      vc = class_vc(c == 1, 1);
+      for (int kind = 0; kind < kinds; kind++) begin
+        held_port = PortEast;
+        held_vc = vc;
+        second_dst = endpoint(node_id, PortLocal);
+        case (kind)
+          0: begin
+            kind_name = "adaptive";
+            first_dst = endpoint(adaptive_dest, PortLocal);
+          end
+          1: begin
+            kind_name = "escape";
+            first_dst = endpoint(escape_dest, PortLocal);
+            held_vc   = class_vc(c == 1, 0);
+          end
+          2: begin
+            kind_name  = "local ejection";
+            first_dst  = endpoint(node_id, PortLocal);
+            held_port  = PortLocal;
+            second_dst = endpoint(adaptive_dest, PortLocal);
+          end
+          3: begin
+            kind_name = "sink";
+            first_dst = endpoint(sink_dest, PortLocal);
+            held_port = -1;
+          end
+          default: begin
+            kind_name = "access-point ejection";
+            first_dst = endpoint(node_id, ap_port);
+            held_port = ap_port;
+          end
+        endcase
+        $display("[%0d] class %0d: input %0d sends a head behind a packet allocated %s", cycle, c,
+                 in_port, kind_name);
+        if (held_port >= 0) hold[held_port][held_vc] = 1'b1;
+        sends_before = reuse_sends;
+        first = send_packet(in_port, vc, first_dst, 5, cycle + 2);
+        second = send_packet(in_port, vc, second_dst, 1 + pick(3), cycle + 2);
+        run_cycles(40);
+        if (held_port >= 0) hold[held_port][held_vc] = 1'b0;
+        wait_quiet("head behind an allocated packet");
+
+        // Check the second head went in behind the first only where the first was reported
+        if (kind < 4 && (packets[second].head_in > packets[first].tail_credit_at ||
+                         reuse_sends != sends_before + 1))
+          fail($sformatf(
+               "%s: second head went in at %0d, the first packet's tail left the buffer at %0d",
+               kind_name,
+               packets[second].head_in,
+               packets[first].tail_credit_at
+               ));
+        if (kind == 4 && packets[second].head_in <= packets[first].tail_credit_at)
+          fail($sformatf(
+               "second head went in at %0d before the access-point packet's tail left at %0d",
+               packets[second].head_in,
+               packets[first].tail_credit_at
+               ));
+        if (packets[first].report_at < 0 || (kind == 4 &&
+                                             packets[first].report_at != packets[first].tail_credit_at))
+          fail($sformatf(
+               "%s: first packet reported at %0d, head freed at %0d, tail at %0d",
+               kind_name,
+               packets[first].report_at,
+               packets[first].head_credit_at,
+               packets[first].tail_credit_at
+               ));
+        $display(
+            "[%0d] first packet reported at %0d, head freed at %0d, tail at %0d, next head in at %0d",
+            cycle, packets[first].report_at, packets[first].head_credit_at,
+            packets[first].tail_credit_at, packets[second].head_in);
+      end
     end
   endtask
 
@@ -2208,8 +2791,8 @@ module cld_router_tb;
           expected = max_cycle(packets[id].head_in + HopLatency,
                                released_at[out_port][wait_vc] + CreditTurn);
 
-          // An adaptive head at an ejection port waits out its patience before escape
-          if (!keeps_vc(cld_vc_t'(v)) && is_ejection(out_port))
+          // An adaptive head waits out its patience before escape
+          if (!keeps_vc(cld_vc_t'(v)))
             expected = max_cycle(expected, packets[id].head_in + HopLatency + patience);
           if (packets[id].head_out != expected)
             fail($sformatf(
@@ -2359,7 +2942,9 @@ module cld_router_tb;
     if (turn_checked == 0) fail("no flit was timed against a freed credit");
   endtask
 
-  // Fill one input VC to four flits, then drain it one credit at a time
+  // Fill one input VC to four flits, then drain it one credit at a time. The upstream
+  // sends heads as an interface does, because a router would keep a second adaptive
+  // head back until the one ahead of it is allocated.
   task automatic test_vc_fill();
     cld_endpoint_t via[NumPorts];
     int out_port;
@@ -2372,6 +2957,7 @@ module cld_router_tb;
     plan_routes(via);
     extra_delay_percent = 0;
     send_rate = 1000;
+    free_upstream = 1'b1;
     steps = 0;
     for (int p = 0; p < NumPorts; p++) begin
       if (!present[p]) continue;
@@ -2800,8 +3386,14 @@ module cld_router_tb;
     credit_delay = CreditDelay;
     due_lateness = -1;
     reset_released_at = 0;
+    reuse_grants = 0;
+    next_report_late = -1;
+    late_reports = 0;
+    reuse_sends = 0;
+    reports_checked = 0;
     for (int v = 0; v < NumVcs; v++) exact_latency[v] = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
+      for (int c = 0; c < NumClasses; c++) hold_report[p][c] = 1'b0;
       port_flits[p] = 0;
       for (int v = 0; v < NumVcs; v++) begin
         hold[p][v] = 1'b0;
@@ -2812,6 +3404,11 @@ module cld_router_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero_load";
     trace = $test$plusargs("trace");
     noise = $test$plusargs("noise");
+    free_upstream = $test$plusargs("free_upstream");
+    if (!$value$plusargs("report_delay=%d", report_delay_max)) report_delay_max = 0;
+    if (!$value$plusargs("report_percent=%d", report_late_percent)) report_late_percent = 0;
+    if (!$value$plusargs("report_tail=%d", report_tail_percent)) report_tail_percent = 0;
+    report_noise = $test$plusargs("report_noise");
     if (!$value$plusargs("vcs=%b", vc_mask)) vc_mask = '1;
     if (!$value$plusargs("ports=%b", port_mask)) port_mask = '1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2819,7 +3416,7 @@ module cld_router_tb;
     if (!$value$plusargs("rate=%d", send_rate)) send_rate = 700;
     if (!$value$plusargs("delay=%d", extra_delay_max)) extra_delay_max = 12;
     if (!$value$plusargs("delay_percent=%d", extra_delay_percent)) extra_delay_percent = 30;
-    if (!$value$plusargs("patience=%d", value)) value = 4;
+    if (!$value$plusargs("patience=%d", value)) value = PatienceReset;
     if (!$value$plusargs("throttle=%d", throttle)) throttle = 0;
     rng = 32'h1234_5678 ^ (seed * 32'h0101_0f0f);
     if (rng == 0) rng = 1;
@@ -2868,8 +3465,12 @@ module cld_router_tb;
         test_express_rate(count, value, phases, $test$plusargs("both_classes"));
       end
       "patience_eject": test_patience_eject(value);
-      "adaptive_reuse": test_adaptive_reuse(1'b0, value);
-      "patience_held": test_adaptive_reuse(1'b1, value);
+      "adaptive_reuse": test_adaptive_reuse();
+      "patience_held": test_patience_held();
+      "reuse_window": test_reuse_window();
+      "reuse_outstanding": test_reuse_outstanding();
+      "reuse_report_cycle": test_reuse_report_cycle();
+      "reuse_kinds": test_reuse_kinds();
       "unroutable": test_unroutable();
       "bad_vc": begin
         if (!$value$plusargs("packets=%d", count)) count = 1500;
@@ -2911,6 +3512,21 @@ module cld_router_tb;
       end
     end
     if (idle !== 1'b1) fail("idle_o low at the end");
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (report_expect[p][c].size() > 0)
+          fail($sformatf(
+               "input %0d left %0d class %0d adaptive heads unreported, the first packet %0d",
+               p,
+               report_expect[p][c].size(),
+               c,
+               report_expect[p][c][0]
+               ));
+      end
+    end
+    $display(
+        "[%0d] %0d reports checked, %0d adaptive grants by report, %0d reports sent late, %0d heads sent behind a reported head",
+        cycle, reports_checked, reuse_grants, late_reports, reuse_sends);
     foreach (repeats[kind]) begin
       if (repeats[kind] > 0)
         $display("[%0d] %0d more failures of kind '%s'", cycle, repeats[kind], kind);
