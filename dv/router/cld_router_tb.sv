@@ -1628,17 +1628,21 @@ module cld_router_tb;
     $display("[%0d] %0d packets checked at %0d cycles per router", cycle, count, HopLatency);
   endtask
 
+  // Make reports late at random unless the test list sets the lateness
+  task automatic random_reports();
+    if ($test$plusargs("report_percent")) return;
+    report_late_percent = 40;
+    report_delay_max = 8;
+    report_tail_percent = 20;
+  endtask
+
   task automatic test_random(int total, int broken_percent, int phases);
     int port;
     cld_vc_t vc;
     int vcs[$];
     int length;
     for (int v = 0; v < NumVcs; v++) if (vc_mask[v]) vcs.push_back(v);
-    if (!$test$plusargs("report_percent")) begin
-      report_late_percent = 40;
-      report_delay_max = 8;
-      report_tail_percent = 20;
-    end
+    random_reports();
     $display("[%0d] random traffic: %0d packets, send rate %0d per mille, credit delay up to %0d",
              cycle, total, send_rate, extra_delay_max);
     $display("[%0d] reports late in %0d%% of heads by up to %0d cycles, with the tail in %0d%%",
@@ -2224,6 +2228,7 @@ module cld_router_tb;
     int dest;
     int first;
     int second;
+    int winner;
     int taken;
     longint reuse_at;
     cld_vc_t vc;
@@ -2231,20 +2236,26 @@ module cld_router_tb;
     taken = 0;
     for (int c = 0; c < NumClasses; c++) begin
       vc = class_vc(c == 1, 1);
-      for (int offset = 1; offset <= 4; offset++) begin
+      for (int offset = 0; offset <= 4; offset++) begin
         $display("[%0d] class %0d: second head %0d cycles behind a five-flit packet, patience %0d",
                  cycle, c, offset, patience);
-        first = send_packet(PortWest, vc, endpoint(dest, PortLocal), 5, cycle + 2);
-        second =
-            send_packet(PortSouth, vc, endpoint(dest, PortLocal), 1 + pick(5), cycle + 2 + offset);
+        first  = send_packet(PortWest, vc, endpoint(dest, PortLocal), 5, cycle + 2);
+        second = send_packet(PortSouth, vc, endpoint(dest, PortLocal), 5, cycle + 2 + offset);
         wait_quiet("reuse window");
+
+        // Swap two heads that arrived together, because the one that lost VC allocation waits
+        if (packets[second].head_out < packets[first].head_out) begin
+          winner = second;
+          second = first;
+          first  = winner;
+        end
         reuse_at = max_cycle(packets[second].head_in + HopLatency, packets[first].tail_out + 1);
         check_reuse_or_fall(second, reuse_at, "reuse window");
         if (packets[second].out_vc == vc) taken++;
       end
     end
-    $display("[%0d] %0d of 8 heads took the adaptive VC after the tail ahead", cycle, taken);
-    if (patience >= 7 && taken != 8) fail("a head fell back with a patience that covers the hold");
+    $display("[%0d] %0d of 10 heads took the adaptive VC after the tail ahead", cycle, taken);
+    if (patience >= 7 && taken != 10) fail("a head fell back with a patience that covers the hold");
   endtask
 
   // Keep the report of the first packet back: the second falls back after its patience,
@@ -2610,6 +2621,7 @@ module cld_router_tb;
   // Reset in mid-traffic, then use the router in the first cycle after it
   task automatic test_reset();
     int id;
+    random_reports();
     for (int round = 0; round < 2; round++) begin
       load_tables(0);
       $display("[%0d] round %0d: traffic, then reset in the middle of it", cycle, round);
@@ -3298,6 +3310,7 @@ module cld_router_tb;
     int sinks;
     cld_vc_t vc;
     cld_endpoint_t dst;
+    random_reports();
     for (int round = 0; round < rounds; round++) begin
       load_tables(0);
       extra_delay_percent = 0;
