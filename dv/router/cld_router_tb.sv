@@ -1685,7 +1685,7 @@ module cld_router_tb;
   endtask
 
   // Stream 5-flit packets from the west input to the east output on one VC
-  task automatic test_stream(cld_vc_t vc, int min_rate, int max_rate);
+  task automatic test_stream(cld_vc_t vc, int length, int min_rate, int max_rate);
     int warmup;
     int window;
     longint flits_before;
@@ -1710,16 +1710,16 @@ module cld_router_tb;
     extra_delay_max = 0;
     extra_delay_percent = 0;
     send_rate = 1000;
-    for (int i = 0; i < (warmup + window) / 4 + 50; i++)
-      void'(send_packet(PortWest, vc, endpoint(dest, PortLocal), 5));
+    for (int i = 0; i < (warmup + window) / length + 50; i++)
+      void'(send_packet(PortWest, vc, endpoint(dest, PortLocal), length));
     run_cycles(warmup);
     flits_before = port_flits[PortEast];
     run_cycles(window);
     rate = (port_flits[PortEast] - flits_before) * 1000 / window;
     $display(
-        "[%0d] VC %0d stream: %0d flits per 1000 cycles on the east link (VC 0-5: %0d %0d %0d %0d %0d %0d)",
-        cycle, vc, rate, vc_flits[PortEast][0], vc_flits[PortEast][1], vc_flits[PortEast][2],
-        vc_flits[PortEast][3], vc_flits[PortEast][4], vc_flits[PortEast][5]);
+        "[%0d] VC %0d stream of %0d-flit packets: %0d flits per 1000 cycles on the east link (VC 0-5: %0d %0d %0d %0d %0d %0d)",
+        cycle, vc, length, rate, vc_flits[PortEast][0], vc_flits[PortEast][1],
+        vc_flits[PortEast][2], vc_flits[PortEast][3], vc_flits[PortEast][4], vc_flits[PortEast][5]);
     if (rate < min_rate || rate > max_rate)
       fail($sformatf("stream rate %0d per 1000 cycles outside %0d to %0d", rate, min_rate, max_rate
            ));
@@ -2799,7 +2799,7 @@ module cld_router_tb;
           id = send_packet(p, cld_vc_t'(v), via[out_port], 1, start);
           wait_until(start + offset - 1);
           free_credit(out_port, wait_vc);
-          run_cycles(12);
+          run_cycles(12 + int'(patience));
           expected = max_cycle(packets[id].head_in + HopLatency,
                                released_at[out_port][wait_vc] + CreditTurn);
 
@@ -3459,7 +3459,8 @@ module cld_router_tb;
         if (!$value$plusargs("vc=%d", vc)) vc = 0;
         if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 790;
         if (!$value$plusargs("max_rate=%d", max_rate)) max_rate = 1000;
-        test_stream(cld_vc_t'(vc), min_rate, max_rate);
+        if (!$value$plusargs("length=%d", count)) count = 5;
+        test_stream(cld_vc_t'(vc), count, min_rate, max_rate);
       end
       "express_priority": test_express_priority(200);
       "express_contention": test_express_contention(20);
