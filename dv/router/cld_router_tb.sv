@@ -217,6 +217,7 @@ module cld_router_tb;
   int report_delay_max;
   int report_late_percent;
   int report_tail_percent;
+  int report_throttle;
   int next_report_late;
   bit report_noise;
   int reuse_grants;
@@ -1318,6 +1319,11 @@ module cld_router_tb;
   // Hold and free downstream credits at random
 
   task automatic throttle_credits();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int c = 0; c < NumClasses; c++)
+      if (report_throttle > 0 && pick(1000) < report_throttle)
+        hold_report[p][c] = !hold_report[p][c];
+    end
     if (throttle == 0) return;
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) if (pick(1000) < throttle) hold[p][v] = !hold[p][v];
@@ -2321,6 +2327,43 @@ module cld_router_tb;
         hold[PortEast][vc] = 1'b0;
         wait_quiet("adaptive VC held");
       end
+    end
+  endtask
+
+  // Hold the reports of both classes and release one: only that class reuses its VC
+  task automatic test_reuse_class_apart();
+    int dest;
+    int first[NumClasses];
+    int second[NumClasses];
+    longint report_at;
+    reuse_route(dest);
+    for (int freed_class = 0; freed_class < NumClasses; freed_class++) begin
+      $display("[%0d] reports of both classes held, class %0d released", cycle, freed_class);
+      for (int c = 0; c < NumClasses; c++) begin
+        hold[PortEast][class_vc(c==1, 1)] = 1'b1;
+        hold_report[PortEast][c] = 1'b1;
+        first[c] =
+            send_packet(PortWest, class_vc(c == 1, 1), endpoint(dest, PortLocal), 2, cycle + 2);
+      end
+      wait_tail_out(first[0]);
+      wait_tail_out(first[1]);
+      report_at = cycle + 4;
+      for (int c = 0; c < NumClasses; c++)
+      second[c] =
+          send_packet(PortSouth, class_vc(c == 1, 1), endpoint(dest, PortLocal), 1, cycle + 2);
+      release_report(PortEast, freed_class, report_at);
+      wait_tail_out(second[0]);
+      wait_tail_out(second[1]);
+      run_cycles(2);
+      for (int c = 0; c < NumClasses; c++)
+      check_reuse_or_fall(second[c], (c == freed_class) ? max_cycle(
+                          packets[second[c]].head_in + HopLatency, report_at + RuleTurn
+                          ) : CycleLimit, "one class released");
+      for (int c = 0; c < NumClasses; c++) begin
+        hold[PortEast][class_vc(c==1, 1)] = 1'b0;
+        hold_report[PortEast][c] = 1'b0;
+      end
+      wait_quiet("one class released");
     end
   endtask
 
@@ -3422,6 +3465,7 @@ module cld_router_tb;
     if (!$value$plusargs("report_percent=%d", report_late_percent)) report_late_percent = 0;
     if (!$value$plusargs("report_tail=%d", report_tail_percent)) report_tail_percent = 0;
     report_noise = $test$plusargs("report_noise");
+    if (!$value$plusargs("report_throttle=%d", report_throttle)) report_throttle = 0;
     if (!$value$plusargs("vcs=%b", vc_mask)) vc_mask = '1;
     if (!$value$plusargs("ports=%b", port_mask)) port_mask = '1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -3485,6 +3529,7 @@ module cld_router_tb;
       "reuse_outstanding": test_reuse_outstanding();
       "reuse_report_cycle": test_reuse_report_cycle();
       "reuse_kinds": test_reuse_kinds();
+      "reuse_class_apart": test_reuse_class_apart();
       "unroutable": test_unroutable();
       "bad_vc": begin
         if (!$value$plusargs("packets=%d", count)) count = 1500;
