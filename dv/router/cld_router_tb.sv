@@ -1103,9 +1103,8 @@ module cld_router_tb;
         end
       end
 
-      // Drive stray report bits on the interface links, which the router ignores
-      if (report_noise && present[p] && !is_link_port(p))
-        credit.report = NumClasses'(next_random());
+      // Drive stray report bits on the interface links and absent ports, which the router ignores
+      if (report_noise && !is_link_port(p)) credit.report = NumClasses'(next_random());
       out_credit[p] <= credit;
     end
   endtask
