@@ -2408,6 +2408,7 @@ module cld_router_tb;
     int held_port;
     int first;
     int second;
+    int filler;
     int ap_port;
     int escape_dest;
     int sink_dest;
@@ -2439,7 +2440,7 @@ module cld_router_tb;
     write_entry(node_id, sink_dest, '0);
     cfg_flush();
     drain = 1'b0;
-    kinds = (ap_port >= 0) ? 5 : 4;
+    kinds = (ap_port >= 0) ? 6 : 4;
     for (int c = 0; c < NumClasses; c++) begin
       vc = class_vc(c == 1, 1);
       for (int kind = 0; kind < kinds; kind++) begin
@@ -2467,20 +2468,43 @@ module cld_router_tb;
             first_dst = endpoint(sink_dest, PortLocal);
             held_port = -1;
           end
-          default: begin
+          4: begin
             kind_name = "access-point ejection";
             first_dst = endpoint(node_id, ap_port);
             held_port = ap_port;
+          end
+          default: begin
+            kind_name = "access-point escape after the patience";
+            first_dst = endpoint(node_id, ap_port);
+            held_port = ap_port;
+            held_vc   = class_vc(c == 1, 0);
           end
         endcase
         $display("[%0d] class %0d: input %0d sends a head behind a packet allocated %s", cycle, c,
                  in_port, kind_name);
         if (held_port >= 0) hold[held_port][held_vc] = 1'b1;
+
+        // Use up the access point's adaptive credits from the local input
+        if (kind == 5) begin
+          hold[held_port][vc] = 1'b1;
+          filler = send_packet(PortLocal, vc, first_dst, VcDepth, cycle + 1);
+          wait_sent(filler);
+        end
         sends_before = reuse_sends;
         first = send_packet(in_port, vc, first_dst, 5, cycle + 2);
         second = send_packet(in_port, vc, second_dst, 1 + pick(3), cycle + 2);
         run_cycles(40);
+        if (kind == 5 && (packets[first].out_vc != held_vc || packets[first].head_out !=
+                          packets[first].head_in + HopLatency + patience))
+          fail($sformatf(
+               "packet %0d for the access point left on VC %0d after %0d cycles, expected escape after %0d",
+               first,
+               packets[first].out_vc,
+               packets[first].head_out - packets[first].head_in,
+               HopLatency + patience
+               ));
         if (held_port >= 0) hold[held_port][held_vc] = 1'b0;
+        if (kind == 5) hold[held_port][vc] = 1'b0;
         wait_quiet("head behind an allocated packet");
 
         // Check the second head went in behind the first only where the first was reported
@@ -2492,13 +2516,13 @@ module cld_router_tb;
                packets[second].head_in,
                packets[first].tail_credit_at
                ));
-        if (kind == 4 && packets[second].head_in <= packets[first].tail_credit_at)
+        if (kind >= 4 && packets[second].head_in <= packets[first].tail_credit_at)
           fail($sformatf(
                "second head went in at %0d before the access-point packet's tail left at %0d",
                packets[second].head_in,
                packets[first].tail_credit_at
                ));
-        if (packets[first].report_at < 0 || (kind == 4 &&
+        if (packets[first].report_at < 0 || (kind >= 4 &&
                                              packets[first].report_at != packets[first].tail_credit_at))
           fail($sformatf(
                "%s: first packet reported at %0d, head freed at %0d, tail at %0d",
