@@ -206,7 +206,7 @@ module cld_router_tb;
   int credit_delay;
   int due_lateness;
 
-  // Allocation reports the bench owes the router, per output port and class
+  // Allocation reports owed to the router, per output port and class
   report_due_t report_queue[NumPorts][NumClasses][$];
   longint flits_sent_out[NumPorts][NumVcs];
   longint credits_back[NumPorts][NumVcs];
@@ -2158,8 +2158,8 @@ module cld_router_tb;
     hold_report[port][report_class] = 1'b0;
   endtask
 
-  // Check where and when a waiting adaptive head left: the east adaptive VC when it
-  // qualifies no later than the patience runs out, else the north escape VC
+  // Check a waiting adaptive head took the east adaptive VC if it qualified before the
+  // patience ran out, and otherwise the north escape VC when it ran out
   task automatic check_reuse_or_fall(int id, longint reuse_at, string step);
     longint fall_at;
     bit response;
@@ -2263,8 +2263,8 @@ module cld_router_tb;
     if (patience >= 7 && taken != 10) fail("a head fell back with a patience that covers the hold");
   endtask
 
-  // Keep the report of the first packet back: the second falls back after its patience,
-  // and a third takes the adaptive VC once the report arrives
+  // Keep the report of the first packet back, so the second falls back after its
+  // patience and a third takes the adaptive VC once the report arrives
   task automatic test_reuse_outstanding();
     int dest;
     int first;
@@ -2329,7 +2329,7 @@ module cld_router_tb;
     end
   endtask
 
-  // Hold the reports of both classes and release one: only that class reuses its VC
+  // Hold the reports of both classes and release one, which frees only its own class
   task automatic test_reuse_class_apart();
     int dest;
     int first[NumClasses];
