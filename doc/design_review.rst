@@ -25,6 +25,11 @@ Findings A1 to A5 came from a review of the router's stage 1 restructure
 (allocation on control state, the buffer read in stage 2, and express heads
 at the output arbiter only with their VC grant), with the same inputs and no
 RTL.
+Findings U1 to U4 came from a review of the change that lets an adaptive VC
+on a router link be granted again before all its credits are back, on
+allocation reports from the downstream router. Findings U5 onward came from
+a second review of the specification of that change, with the requirements
+and the specification and no RTL.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -44,8 +49,9 @@ RTL.
      - high
      - An adaptive output VC on a router-to-router link is granted only when
        it is free and all its credits have returned. Escape and express VCs
-       are reusable once the tail has left.
-     - ``router/adaptive_reuse`` checks every grant of an adaptive VC on a router link against an empty downstream buffer. ``mesh_default/adaptive_ring`` (``make measure``) builds the ring.
+       are reusable once the tail has left. This rule was later relaxed by
+       the allocation reports of U1.
+     - Every router test checks each grant of an adaptive VC on a router link against an empty downstream buffer or a reported head, and ``router/adaptive_reuse`` grants one by report. ``mesh_default/adaptive_ring`` (``make measure``) builds the ring.
    * - R2
      - With application-specific tables for one flow from (1,0) to the access
        point at (3,2), the escape route goes east first, but the adaptive mask
@@ -151,8 +157,8 @@ RTL.
        only when its last credit is back, so the stream gets 0.5 flit per
        cycle, 64% of the tile port against the 90% required.
      - high
-     - A head asks for the escape VC at once when no adaptive VC it may use can be granted, so successive packets alternate between the adaptive and escape VCs. Ejection links and the injection link are exempt from the rule of R1, because their receivers are sinks. One stream then gets 0.833 flit per cycle.
-     - ``router/stream_adaptive``, ``router/stream_rsp_adaptive``
+     - A head asks for the escape VC at once when no adaptive VC it may use can be granted, so successive packets alternate between the adaptive and escape VCs. Ejection links and the injection link are exempt from the rule of R1, because their receivers are sinks. One stream then gets 0.833 flit per cycle. The immediate fall-back was later replaced by the patience rule of U2, and one adaptive stream now stays on its VC at the 0.8 flit per cycle of the credit loop.
+     - ``router/stream_adaptive`` and ``router/stream_rsp_adaptive`` check that one adaptive stream stays on its VC at 0.8 flit per cycle
    * - S3
      - Reads R1 and R2 of one flag with ID 0. R1 is delayed on an adaptive
        path, R2 reads 0, another tile sets the flag, R1 reads 1, and the tile
@@ -452,9 +458,9 @@ RTL.
        diverts B even sooner.
      - medium
      - A head waits out the patience before it falls back, whatever its
-       adaptive VCs wait for. PATIENCE resets to 8, above the 6 that the
-       six-cycle hold needs. The shipped value is to be chosen by a sweep
-       in the saturation run.
+       adaptive VCs wait for. PATIENCE resets to 16, above the 6 that the
+       six-cycle hold needs, as chosen by the patience sweep of the
+       saturation run.
      - ``router/reuse_window``, ``router/reuse_window_patience7`` and
        ``router/reuse_window_patience6`` (a head that waits for a VC in its
        reuse window and takes it), and the

@@ -178,11 +178,25 @@ Weaknesses
   link with 3.76 for uniform traffic, against an even share of 2.85 on the cut
   between rows 3 and 4 (5.62 before balancing). Further balancing is limited
   by keeping the dependency graph acyclic.
-- The router requests escape at once when no adaptive VC is grantable, which
-  is the fix for finding S2. On router-to-router links the escape patience
-  then acts only when an adaptive VC is grantable but the head lost
-  allocation, so more traffic takes escape near saturation than finding R7
-  assumed.
+- An adaptive VC on a router link is grantable again only when the report of
+  its last head is back, five cycles after the grant, so one such VC carries
+  at most one packet of one to four flits every five cycles. A stream of
+  one-flit packets from one input through one adaptive port gets 0.2 flit
+  per cycle (``router/reuse_stream_single``). No target depends on it. A
+  fall-back at once to an idle escape VC would restore most of that rate and
+  has not been measured.
+- In the stream build a transit packet granted behind a local packet can
+  wait until the receiver has formed the credit packets of refused packets
+  that hold the local ejection buffers. No test covers this.
+- A packet for an access point that has fallen back to escape waits in the
+  escape buffer of the access-point router while the region stalls, and
+  transit packets on that escape VC wait behind it for the whole stall
+  (``mesh/small_stalled_access_point_escape``, marked ``xfail``, worst 1,991
+  cycles over a stall of 2,000). The allocation reports protect the adaptive
+  VCs only.
+- The express bound runs (``make measure``, ``mesh_default/express_bound``
+  and ``express_bound_seed2`` to ``seed4``) were made before adaptive VC
+  reuse and the patience reset of 16, and have not been run since.
 - The clear handshake of the asynchronous FIFO is tested in RTL simulation
   only (``common_units/async_*``), where a synchronizer never goes
   metastable. The close bound of three edges and the tolerance of one cycle

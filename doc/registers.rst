@@ -97,7 +97,7 @@ Global registers
    * - 0x010
      - PATIENCE
      - RW
-     - 0x8
+     - 0x10
      - [7:0] cycles a head waits for an adaptive VC before it requests escape.
        Values below 6 let a head fall back while a five-flit packet ahead of
        it is about to free the adaptive VC.
@@ -471,7 +471,7 @@ Request
 The request uses ``cld_pkg::cld_cfgbus_req_t``. ``cld_cfg`` drives it from
 registers, and every stage registers all of its fields in every cycle, so
 each node sees exactly the request that ``cld_cfg`` drove D cycles before.
-In reset a stage holds valid 0, drain 1, patience 8 and zeros elsewhere,
+In reset a stage holds valid 0, drain 1, patience 16 and zeros elsewhere,
 which is what ``cld_cfg`` drives during its own reset.
 
 .. list-table:: Request fields

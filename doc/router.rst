@@ -402,7 +402,7 @@ grantable and has a credit. The head then:
    port at all, which happens only with an empty mask away from the
    destination;
 3. waits otherwise. Once the head has been at the front of its VC without an
-   output VC for the escape patience (``cfg_req_i.patience``, 8 after reset),
+   output VC for the escape patience (``cfg_req_i.patience``, 16 after reset),
    it requests the escape VC in every cycle in which no port qualifies.
 
 A head therefore waits out the patience whether its considered adaptive VCs
@@ -421,7 +421,10 @@ in cycle 0 sends its tail in cycle 5, and the VC qualifies again in cycle 6
 (VC allocation, Allocation reports). A head that waits for it from cycle 0
 has a wait count of k in cycle k, so it takes the VC in cycle 6 with any
 patience of 6 or more and falls back in cycle 5 with a patience of 5. Smaller
-values are accepted and make heads fall back earlier.
+values are accepted and make heads fall back earlier. The reset value, 16,
+gave the lowest fall-back share and the best backlogged throughput in the
+patience sweep of the saturation measurement (:doc:`verification_mesh`,
+Escape patience).
 
 The preference decides every choice between two qualifying ports with equal
 credits. The preference bits come from a 16-bit LFSR (x^16 + x^14 + x^13 +
@@ -701,7 +704,7 @@ fields of the input and output registers, the credit return registers with
 their report bits, the crossbar selects and the output VC of each input
 winner, the buffers' pointers, the VC states, the credit counters (to 4), the
 unreported-head bits (to 0), the grantable and credit flags of every output
-VC (to 1), the arbiters, the escape patience (to 8), the cycle counter of the
+VC (to 1), the arbiters, the escape patience (to 16), the cycle counter of the
 express schedule, the head and tail marks of the buffer
 entry controls, and the tables. The other fields of those registers, the
 routes of the buffer entry controls and the VC buffer entries are not reset,

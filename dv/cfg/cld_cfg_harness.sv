@@ -355,7 +355,7 @@ module cld_cfg_harness
 
   function automatic void model_reset();
     m_drain = 1'b1;
-    m_patience = 8'd4;
+    m_patience = CfgPatienceReset;
     m_enable = '0;
     m_events = '0;
     m_route_log = '0;

@@ -524,11 +524,11 @@ module cld_top_tb;
       reg_check(RegConfig, {10'd0, 6'(NumTiles), 5'd0, 3'(NumRegions), 4'(CFG.mesh_y), 4'(CFG.mesh_x)
                 });
       reg_check(RegCtrl, 32'h1, 32'h1);
-      reg_check(RegPatience, 32'h4, 32'hff);
+      reg_check(RegPatience, 32'(CfgPatienceReset), 32'hff);
       reg_check(RegIrqEnable, 32'h0, 32'h7);
       reg_write(RegPatience, 32'h9);
       reg_check(RegPatience, 32'h9, 32'hff);
-      reg_write(RegPatience, 32'h4);
+      reg_write(RegPatience, 32'(CfgPatienceReset));
 
       step("node registers and their reset values");
       node = tile_node_of[0];
@@ -996,7 +996,7 @@ module cld_top_tb;
       step("reload the tables and carry traffic after the resets");
       mesh_flits_in  = 0;
       mesh_flits_out = 0;
-      reg_write(RegPatience, 32'h4);
+      reg_write(RegPatience, 32'(CfgPatienceReset));
       model_ap_tables_reset();
       bring_up();
       foreach (corners[i]) begin

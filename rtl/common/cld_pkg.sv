@@ -535,7 +535,7 @@ package cld_pkg;
   // Request held by a tree stage in reset, as cld_cfg drives it during its own reset
   // The patience must be 6 or more, so that a head waiting for an adaptive VC outlasts the
   // six-cycle hold of a five-flit packet on it and its allocation report.
-  localparam logic [PatienceWidth-1:0] CfgPatienceReset = 8'd8;
+  localparam logic [PatienceWidth-1:0] CfgPatienceReset = 8'd16;
 
   localparam cld_cfgbus_req_t CfgBusReqReset = '{
       valid: 1'b0,
