@@ -30,6 +30,7 @@ that issues the chunks to the region's AXI4 ports through the region wrapper.
    initiator
    initiator_tile
    ordering_model
+   router_model
    target
    verification_mesh
    verification_top

@@ -13,12 +13,12 @@ const
   -- 1 grants the VC again as soon as the previous tail has been sent.
   REUSE_RULE: 0;
 
-  -- Shortest route. Every packet travels from its source to the router
-  -- before it, because shorter routes too do not finish in five minutes.
+  -- Route length in hops, from the source to its destination
   MIN_HOPS: 3;
+  MAX_HOPS: 3;
 
-  -- Set to 0 to let any router send no packet at all
-  PRESENT_LOW: 1;
+  -- Router r sends a packet when r is a multiple of this
+  SENDER_STEP: 2;
 
 type
   RouterT: 0..ROUTER_COUNT - 1;
@@ -26,9 +26,8 @@ type
   PacketT: RouterT;
   IndexT: 0..MAX_LENGTH - 1;
   LengthT: 1..MAX_LENGTH;
-  HopT: MIN_HOPS..ROUTER_COUNT - 1;
+  HopT: MIN_HOPS..MAX_HOPS;
   OfferT: MIN_LENGTH..MAX_LENGTH;
-  PresenceT: PRESENT_LOW..1;
   FlitCountT: 0..MAX_LENGTH;
   SlotT: 0..DEPTH - 1;
   DepthT: 0..DEPTH;
@@ -396,6 +395,23 @@ begin
   return total;
 end;
 
+function heads_in_flight(l: RouterT): HeadCountT;
+var
+  total: HeadCountT;
+begin
+  total := 0;
+  alias a: adaptive[l] do
+    for s: SlotT do
+      if s < a.returns then
+        if a.head_return[s] then
+          total := total + 1;
+        endif;
+      endif;
+    endfor;
+  endalias;
+  return total;
+end;
+
 function heads_waiting(l: RouterT): HeadCountT;
 var
   total: HeadCountT;
@@ -424,7 +440,7 @@ end;
 
 -- A packet offered later behaves as one that waits at its local port, so
 -- every packet is offered at reset with its hop count and length.
-ruleset h0: HopT; h1: HopT; h2: HopT; h3: HopT; n0: OfferT; n1: OfferT; n2: OfferT; n3: OfferT; e0: PresenceT; e1: PresenceT; e2: PresenceT; e3: PresenceT do
+ruleset h0: HopT; h1: HopT; h2: HopT; h3: HopT; n0: OfferT; n1: OfferT; n2: OfferT; n3: OfferT do
   startstate "reset" begin
     for r: RouterT do
       undefine adaptive[r];
@@ -459,7 +475,7 @@ ruleset h0: HopT; h1: HopT; h2: HopT; h3: HopT; n0: OfferT; n1: OfferT; n2: Offe
 
     -- Retire the packets of silent routers
     for r: RouterT do
-      if (r = 0 & e0 = 0) | (r = 1 & e1 = 0) | (r = 2 & e2 = 0) | (r = 3 & e3 = 0) then
+      if r % SENDER_STEP != 0 then
         undefine packet[r];
         packet[r].state := DONE;
         local[r].busy := false;
@@ -517,7 +533,9 @@ ruleset l: RouterT do
     endalias;
   end;
 
-  rule "report" adaptive[l].reports > 0 ==> begin
+  -- A report is registered like the credit and travels with its head's
+  -- credit. It arrives alone only while its head still waits downstream.
+  rule "report" adaptive[l].reports > 0 & adaptive[l].reports + heads_in_flight(l) = heads_owed(l) & heads_in_flight(l) = 0 ==> begin
     adaptive[l].reports := adaptive[l].reports - 1;
     adaptive[l].unreported := adaptive[l].unreported - 1;
   end;

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Model-check the initiator ordering and reorder-buffer models
+# Model-check the initiator ordering, reorder-buffer and adaptive VC reuse models
 set -euo pipefail
 out=${BUILD_ROOT:-build}/murphi
 mkdir -p "$out"
@@ -25,4 +25,36 @@ sed "s/READ_LIMIT: 3;/READ_LIMIT: 1;/; s/WRITE_LIMIT: 0;/WRITE_LIMIT: 2;/" \
   dv/murphi/cld_rob_pipe.m >"$out/pipe_w.m"
 check pipe_r stuttering
 check pipe_w stuttering
+
+# Build and run one model that must end in a deadlock
+check_deadlock() {
+  local name=$1
+  echo "[model] $name (a deadlock is expected)"
+  rumur --threads 2 --deadlock-detection stuck --output "$out/$name.c" "$out/$name.m"
+  gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
+  if "$out/$name" >"$out/$name.log" 2>&1; then
+    tail -n 5 "$out/$name.log"
+    echo "[model] $name passed, but the deadlock was expected"
+    return 1
+  fi
+  if ! grep -q "^[[:space:]]*deadlock$" "$out/$name.log"; then
+    tail -n 20 "$out/$name.log"
+    echo "[model] $name failed without a deadlock"
+    return 1
+  fi
+  grep -m 1 "^Startstate" "$out/$name.log"
+  grep -A2 "State Space Explored" "$out/$name.log" | tail -n 1
+  echo "[model] $name found the expected deadlock (trace in $out/$name.log)"
+}
+
+# Reuse model, shipped rule as written, then reuse after the tail with four
+# senders and packets of depth + 2 flits
+reuse=dv/murphi/cld_reuse.m
+cp "$reuse" "$out/reuse.m"
+sed "s/REUSE_RULE: 0;/REUSE_RULE: 1;/; s/MIN_LENGTH: 1;/MIN_LENGTH: 2;/; s/MAX_LENGTH: 3;/MAX_LENGTH: 2;/; s/SENDER_STEP: 2;/SENDER_STEP: 1;/" \
+  "$reuse" >"$out/reuse_tail.m"
+sed "s/MIN_LENGTH: 1;/MIN_LENGTH: 4;/; s/MAX_LENGTH: 3;/MAX_LENGTH: 4;/" "$reuse" >"$out/reuse_long.m"
+check reuse stuck
+check_deadlock reuse_tail
+check_deadlock reuse_long
 echo "[model] all models passed"
