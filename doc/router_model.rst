@@ -130,25 +130,29 @@ Results
      - 18,613
      - 1 s
      - deadlock after 20 steps
-   * - shipped rule, all four routers send, lengths 1 to 3
-     - more than 2,400,000 at 130 s, bounded at 20 steps
+   * - shipped rule, all four routers send, lengths 1 to 3, bounded at 20
+       steps
+     - 2,440,000 when stopped
+     - 131 s
      - not finished
    * - shipped rule, all four routers send, lengths fixed at 3
-     - more than 4,800,000 at 295 s
+     - 4,840,000 when stopped
+     - 295 s
      - not finished
 
-The figures are from ``make model``, with the verifier on two threads of a
-shared machine. The last two runs are not part of ``make model``, because
-they do not finish in five minutes. Neither had found an error when it was
-stopped, which is not a result. The shipped rule is therefore checked
-completely only with two senders.
+The first three rows are from ``make model``, with the verifier on two
+threads of a shared machine. The last two runs were made by hand with the
+same verifier options and stopped, because they do not finish in five
+minutes. Neither had found an error when it was stopped, which is not a
+result. The shipped rule is therefore checked completely only with two
+senders.
 
 Counterexamples
 ---------------
 
 Reuse after the tail deadlocks with four two-flit packets, one from each
-router, each addressed three hops on. Each router grants its local head the adaptive VC of its own link and
-sends the tail, which fills the buffer. The router downstream then grants
+router, each addressed three hops on. Each router grants its local head the
+adaptive VC of its own link and sends the tail, which fills the buffer. The router downstream then grants
 that head the adaptive VC of the next link, which is free because that
 link's own tail has been sent, although the link has no credit. Once this
 has happened at all four routers, every buffer holds one packet's head and
@@ -156,6 +160,7 @@ tail, every head is committed to the next link and waits for a credit, and
 that credit returns only when the next head leaves. No head can fall back to
 escape. Under the shipped rule the grant is refused, because the next link
 still has an unreported head, and the heads take escape after the patience.
+
 Note that this ring needs heads that are granted an adaptive VC without a
 current credit. If allocation required a credit, each head would need the
 buffer space that the previous tail has just taken, and the ring could not
@@ -170,13 +175,14 @@ grants the head of Y the adaptive VC of link 0, because the tail of X has been
 sent on it and the head of X has been reported. Router 2 grants the head of X
 link 2 in the same way. Both grants are made without a credit. Each packet
 now holds two full buffers and waits for the other's, so the limit of
-depth + 1 flits is tight for this rule. The specification keeps packets to
-at most depth + 1 flits (five with four-flit buffers).
+depth + 1 flits is tight for this rule, and packets must be kept to at most
+depth + 1 flits (five with four-flit buffers).
 
 Decisions
 ---------
 
-The model had to fix these points, which the router specification follows:
+The model had to fix these points, and the router specification must state
+them:
 
 - A head that was granted an adaptive VC is committed to it, even when the
   VC had no credit at the grant. It no longer falls back to escape.
