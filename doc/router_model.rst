@@ -123,11 +123,11 @@ Results
      - 4 s
      - no error
    * - ``reuse_tail``
-     - 304,621
-     - 10 s
+     - 304,621 to 862,777
+     - 10 to 41 s
      - deadlock after 16 steps
    * - ``reuse_long``
-     - 18,613
+     - 18,613 to 29,578
      - 1 s
      - deadlock after 20 steps
    * - shipped rule, all four routers send, lengths 1 to 3, bounded at 20
@@ -140,8 +140,10 @@ Results
      - 295 s
      - not finished
 
-The first three rows are from ``make model``, with the verifier on two
-threads of a shared machine. The last two runs were made by hand with the
+The first three rows are from two runs of ``make model``, with the verifier
+on two threads of a shared machine. The two threads search in their own
+order, so the number of states a deadlock run explores before it stops
+changes from run to run, while the trace stays as short. The last two runs were made by hand with the
 same verifier options and stopped, because they do not finish in five
 minutes. Neither had found an error when it was stopped, which is not a
 result. The shipped rule is therefore checked completely only with two
