@@ -39,10 +39,13 @@ A head at the front of its buffer is allocated in one step. It can take the
 next link's adaptive VC if the reuse rule grants it, eject at its
 destination, or take the escape VC of its escape port while no adaptive VC
 qualifies with a credit. A head behind another packet's tail cannot be
-allocated at all. Escape input VCs take only escape. Because port selection
-may see credits one cycle old, a head can be granted an adaptive VC that has
-no credit at that moment, and its flits then wait for credits. Every output
-is held from head to tail.
+allocated at all. Escape input VCs take only escape. As in the router, an
+adaptive VC on a ring link is granted only while it has a credit, so an
+allocated head always moves on (the constant ``CREDIT_AT_GRANT``). With the
+constant cleared, a grant may take a VC that has no credit at that moment, and
+the flits then wait for credits, which is how the rule would behave if
+allocation used a credit view one cycle old. Every output is held from head to
+tail.
 
 Credits and allocation reports travel upstream late, in any number of steps.
 Each adaptive VC has at most one credit in flight at a time, as on the credit
@@ -82,7 +85,7 @@ Checks
 Variants
 --------
 
-``make model`` runs three versions of the model, made by ``sed`` of its
+``make model`` runs five versions of the model, made by ``sed`` of its
 constants.
 
 .. list-table::
@@ -93,20 +96,30 @@ constants.
      - Change
      - Expected outcome
    * - ``reuse``
-     - none: shipped rule, routers 0 and 2 send, lengths 1 to 3
+     - none: shipped rule with the credit condition, routers 0 and 2 send,
+       lengths 1 to 3
      - no error
    * - ``reuse_tail``
      - ``REUSE_RULE`` 1 (an adaptive VC is grantable as soon as the previous
-       tail has been sent), all four routers send, lengths fixed at 2
+       tail has been sent) and ``CREDIT_AT_GRANT`` 0, all four routers send,
+       lengths fixed at 2
      - deadlock
    * - ``reuse_long``
-     - lengths fixed at 4 (depth + 2), shipped rule, routers 0 and 2 send
+     - lengths fixed at 4 (depth + 2) and ``CREDIT_AT_GRANT`` 0, routers 0
+       and 2 send
      - deadlock
+   * - ``reuse_long_credit``
+     - lengths fixed at 4 with the credit condition, routers 0 and 2 send
+     - no error
+   * - ``reuse_tail_credit``
+     - ``REUSE_RULE`` 1 with the credit condition, all four routers send,
+       lengths fixed at 2, search bounded at 20 steps
+     - no error within the bound
 
-``dv/murphi/run.sh`` treats a deadlock as the expected outcome of the last two
-runs and fails if either of them passes or stops on another error. A
-deadlock found with fixed lengths is also a deadlock of the model with every
-length up to that one.
+``dv/murphi/run.sh`` treats a deadlock as the expected outcome of
+``reuse_tail`` and ``reuse_long`` and fails if either of them passes or stops
+on another error. A deadlock found with fixed lengths is also a deadlock of
+the model with every length up to that one.
 
 Results
 -------

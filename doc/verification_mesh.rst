@@ -436,8 +436,24 @@ neighbour's copy. Every test checks, on every flit and credit, that:
 - no output VC gets a fifth flit without a credit;
 - each input returns exactly one credit per flit, in the cycle before that
   flit is on the output link, or at any time for a flit of a sunk packet;
+- each input that faces a router reports every adaptive head it receives
+  exactly once, in the cycle after the head could first be allocated or
+  later, and no later than the head's own credit. A head sunk as unroutable
+  is reported with its credit, and a head for an access point with the
+  credit of its tail. No report comes without such a head, and the local
+  and access-point inputs send none;
+- an adaptive VC on a router link is granted only when the testbench has
+  returned all its credits, or has reported every head sent on it, at least
+  three cycles before the head is on the link;
 - ``idle_o`` is low while a flit is in the router, a credit is owed to it, or
   an output VC holds a packet whose tail has not left.
+
+The testbench as a downstream router reports each adaptive head on a router
+link at a lateness that a test can set, no later than the head's own credit,
+or in some heads with the tail's credit as an access point does. As an
+upstream router it sends an adaptive head into a non-empty input VC only
+once the head ahead of it has been reported, unless a test gives
+``+free_upstream``.
 
 You run these tests with ``make test TESTBENCHES=router`` and one of them
 with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
@@ -454,7 +470,8 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
        after it arrives, and while another input holds the output VC. It must
        leave three cycles after it arrives, or three cycles after the freed
        credit is driven, whichever is later. Behind a held VC it leaves no
-       later than three cycles after the holder's tail.
+       later than three cycles after the holder's tail. An adaptive head that
+       waits leaves on escape no earlier than its patience allows.
    * - ``zero_load_flits``, ``zero_load_flits_edge``
      - Every flit of packets of one to four flits, sent back to back or one
        every two or eight cycles, takes exactly three cycles at zero load. The
@@ -473,7 +490,8 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
      - With the output's credits held, an input VC fills to exactly four flits
        and returns no credit. It is then drained one freed credit at a time,
        and each credit must let exactly one flit out while the sender refills
-       the buffer.
+       the buffer. The sender fills the buffer as an interface does, without
+       waiting for reports.
    * - ``all_vcs``, ``all_vcs_access_point``
      - Packets start on all six VCs of every port in the same cycle. In every
        second round all outputs are held for 30 cycles and then freed
@@ -544,6 +562,59 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
      - Flits naming VC 6 or 7 among random traffic, on every input in one
        cycle, and beside an unroutable head. None is delivered or returns a
        credit, and the route error reports are exact.
+
+.. list-table:: Router tests of adaptive VC reuse
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``adaptive_reuse``
+     - A three-flit packet takes the east adaptive VC with the east credits
+       held, and its report comes zero to ten cycles late. A second head
+       waiting at another input must take the same VC three cycles after
+       the report, or fall back to escape when its patience runs out first.
+   * - ``patience_held``, ``reuse_held``
+     - A five-flit packet holds the east adaptive VC without credits. A head
+       that wants the same VC falls back to escape exactly when its patience
+       (10, and the reset value) runs out.
+   * - ``reuse_window``, ``reuse_window_patience7``,
+       ``reuse_window_patience6``, ``reuse_window_patience4``
+     - A head arrives zero to four cycles behind a five-flit packet on the
+       east adaptive VC. With a patience of 6 or more it takes that VC in the
+       cycle after the tail. With 4 it falls back where the patience runs
+       out first.
+   * - ``reuse_outstanding``, ``reuse_outstanding_long``
+     - The report of a packet on the east adaptive VC is held. A second head
+       must fall back when its patience runs out, and a third must take the
+       VC three cycles after the report is released.
+   * - ``reuse_report_cycle``
+     - A head reaches the router from three cycles before to three cycles
+       after the report it waits for, and leaves three cycles after the
+       later of the two.
+   * - ``reuse_class_apart``
+     - The reports of both classes are held and one is released. Only the
+       head of that class takes its adaptive VC.
+   * - ``reuse_kinds``, ``reuse_kinds_access_point``, ``reuse_kinds_edge``
+     - The testbench sends a head behind a packet that the router has
+       allocated an adaptive, escape, local or sunk output, once that packet
+       is reported. Behind a packet for an access point, on its adaptive VC
+       or on escape after the patience, the report and the next head wait
+       for the tail.
+   * - ``stream_adaptive``, ``stream_rsp_adaptive``, ``reuse_stream_quad``
+     - Five-flit and four-flit packets streamed on one adaptive VC stay on it
+       at 0.79 to 0.80 flit per cycle, the credit-loop limit.
+   * - ``reuse_stream_single``, ``reuse_stream_rsp_single``,
+       ``reuse_stream_pair``
+     - One-flit and two-flit packets on one adaptive VC get one packet per
+       five cycles (0.19 to 0.20 and 0.39 to 0.40 flit per cycle).
+   * - ``reuse_random``, ``reuse_random_access_point``,
+       ``reuse_random_free_upstream``, ``reuse_random_report_hold``,
+       ``reuse_random_report_hold_edge``
+     - Random traffic with reports late at random, some with the tail,
+       reports held and freed at random, stray report bits on the interface
+       links, and a sender that ignores the reports. Every random, reset and
+       throttle test also makes reports late at random.
 
 Besides the list, the nine directed tests above were run once at each of the
 56 live nodes of the default configuration, and every run passed. That sweep

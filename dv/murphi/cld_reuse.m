@@ -13,6 +13,10 @@ const
   -- 1 grants the VC again as soon as the previous tail has been sent.
   REUSE_RULE: 0;
 
+  -- 1 grants an adaptive VC on a ring link only with a credit, as the router
+  -- does. 0 lets a grant use a credit view one cycle old, with no credit left.
+  CREDIT_AT_GRANT: 1;
+
   -- Route length in hops, from the source to its destination
   MIN_HOPS: 3;
   MAX_HOPS: 3;
@@ -487,7 +491,8 @@ endruleset;
 -- Head at the front of an input is allocated
 
 ruleset r: RouterT; k: InputT do
-  rule "take adaptive" head_waiting(r, k) & k != FROM_ESCAPE & destination_of(r, k) != r & adaptive_grantable(r) ==> begin
+  rule "take adaptive" head_waiting(r, k) & k != FROM_ESCAPE & destination_of(r, k) != r & adaptive_grantable(r) &
+      (CREDIT_AT_GRANT = 0 | adaptive[r].credit > 0) ==> begin
     allocate(r, k, ADAPTIVE);
   end;
 

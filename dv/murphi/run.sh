@@ -7,8 +7,9 @@ mkdir -p "$out"
 # Build and run one model
 check() {
   local name=$1 detection=$2
+  shift 2
   echo "[model] $name"
-  rumur --threads 2 --deadlock-detection "$detection" --output "$out/$name.c" "$out/$name.m"
+  rumur --threads 2 --deadlock-detection "$detection" "$@" --output "$out/$name.c" "$out/$name.m"
   gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
   "$out/$name"
 }
@@ -47,14 +48,22 @@ check_deadlock() {
   echo "[model] $name found the expected deadlock (trace in $out/$name.log)"
 }
 
-# Reuse model, shipped rule as written, then reuse after the tail with four
-# senders and packets of depth + 2 flits
+# Reuse model: the shipped rule with every length up to depth + 1, then the two
+# rules without the credit condition, which must deadlock, then the shipped rule
+# at depth + 2 and reuse after the tail, both with the credit condition
 reuse=dv/murphi/cld_reuse.m
+tail_rule="s/REUSE_RULE: 0;/REUSE_RULE: 1;/; s/MIN_LENGTH: 1;/MIN_LENGTH: 2;/; s/MAX_LENGTH: 3;/MAX_LENGTH: 2;/; s/SENDER_STEP: 2;/SENDER_STEP: 1;/"
+long_rule="s/MIN_LENGTH: 1;/MIN_LENGTH: 4;/; s/MAX_LENGTH: 3;/MAX_LENGTH: 4;/"
+no_credit="s/CREDIT_AT_GRANT: 1;/CREDIT_AT_GRANT: 0;/"
 cp "$reuse" "$out/reuse.m"
-sed "s/REUSE_RULE: 0;/REUSE_RULE: 1;/; s/MIN_LENGTH: 1;/MIN_LENGTH: 2;/; s/MAX_LENGTH: 3;/MAX_LENGTH: 2;/; s/SENDER_STEP: 2;/SENDER_STEP: 1;/" \
-  "$reuse" >"$out/reuse_tail.m"
-sed "s/MIN_LENGTH: 1;/MIN_LENGTH: 4;/; s/MAX_LENGTH: 3;/MAX_LENGTH: 4;/" "$reuse" >"$out/reuse_long.m"
+sed "$tail_rule; $no_credit" "$reuse" >"$out/reuse_tail.m"
+sed "$long_rule; $no_credit" "$reuse" >"$out/reuse_long.m"
+sed "$long_rule" "$reuse" >"$out/reuse_long_credit.m"
+sed "$tail_rule" "$reuse" >"$out/reuse_tail_credit.m"
 check reuse stuck
 check_deadlock reuse_tail
 check_deadlock reuse_long
+check reuse_long_credit stuck
+# The complete search of this run does not finish in five minutes, so it is bounded
+check reuse_tail_credit stuck --bound 20
 echo "[model] all models passed"

@@ -15,7 +15,7 @@ module cld_router_tb;
   localparam int HistoryDepth = 8;
   localparam int ReportDelay = 2;
   localparam int RuleTurn = CreditTurn;
-  localparam int PatienceReset = 8;
+  localparam int PatienceReset = int'(CfgPatienceReset);
 
   typedef struct {
     int in_port;
