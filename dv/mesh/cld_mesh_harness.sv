@@ -37,6 +37,11 @@ module cld_mesh_harness
   string load_list;
   bit instrument;
   bit express_priority;
+  int age_limit;
+  int stall_cycles;
+  int latency_bound;
+  int ap_feeders;
+  real spacing_limit;
 
   // Clock and reset
   logic clk;
@@ -133,6 +138,9 @@ module cld_mesh_harness
   localparam int ModeSaturation = 2;
   localparam int ModeExpress = 3;
   localparam int ModeOpenLoop = 4;
+  localparam int ModeOverload = 5;
+  localparam int ModeTransit = 6;
+  localparam int ModeStream = 7;
 
   // Open-loop measurement: creation chance per tile and cycle in millionths,
   // source backlog in flits, and a latency histogram of the window
@@ -176,7 +184,7 @@ module cld_mesh_harness
     if (!$value$plusargs("packets=%d", packet_limit)) packet_limit = 2000;
     if (!$value$plusargs("rate=%d", rate)) rate = 50;
     if (!$value$plusargs("ready=%d", ready)) ready = 100;
-    if (!$value$plusargs("patience=%d", patience)) patience = 4;
+    if (!$value$plusargs("patience=%d", patience)) patience = int'(CfgPatienceReset);
     if (!$value$plusargs("length=%d", max_length)) max_length = 5;
     if (!$value$plusargs("escape=%d", escape_share)) escape_share = 10;
     if (!$value$plusargs("express=%d", express_share)) express_share = 10;
@@ -184,6 +192,11 @@ module cld_mesh_harness
     if (!$value$plusargs("warmup=%d", warmup_cycles)) warmup_cycles = 2000;
     if (!$value$plusargs("target=%f", target)) target = 0.0;
     if (!$value$plusargs("loads=%s", load_list)) load_list = "";
+    if (!$value$plusargs("age_limit=%d", age_limit)) age_limit = 0;
+    if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 2000;
+    if (!$value$plusargs("bound=%d", latency_bound)) latency_bound = 200;
+    if (!$value$plusargs("ap_feeders=%d", ap_feeders)) ap_feeders = 1;
+    if (!$value$plusargs("spacing_limit=%f", spacing_limit)) spacing_limit = 8.0;
     instrument = $test$plusargs("instrument");
     express_priority = $test$plusargs("express_priority");
     trace = $test$plusargs("trace");
@@ -219,6 +232,7 @@ module cld_mesh_harness
     packet.create_cycle = cycle;
     packet.inject_cycle = -1;
     packet.eject_cycle = -1;
+    packet.eject_vc = -1;
     packets.push_back(packet);
     send_queue[src][packet.vc()].push_back(packet);
     return packet;
@@ -301,6 +315,7 @@ module cld_mesh_harness
         fail($sformatf("packet %0d of kind %0d arrived on VC %0d", id, packet.kind, vc));
       end
       packet.eject_cycle = cycle;
+      packet.eject_vc = vc;
       check_latency(packet);
     end else if (receiving[endpoint][vc] < 0) begin
       fail($sformatf("endpoint %0d VC %0d: body flit without a head", endpoint, vc));
@@ -395,11 +410,38 @@ module cld_mesh_harness
             "  packet %0d endpoint %0d (node %0d) to endpoint %0d (node %0d port %0d) VC %0d, %0d flits, injected at %0d",
             i, packets[i].src, packets[i].src_node, packets[i].dst, packets[i].dst_node,
             packets[i].dst_port, packets[i].vc(), packets[i].length, packets[i].inject_cycle);
+        if (monitor_on && u_monitor.tracks.exists(i)) begin
+          cld_packet_track track = u_monitor.tracks[i];
+          $display("    its head is at router %0d input port %0d VC %0d since cycle %0d", track.node,
+                   track.in_port, track.in_vc, track.arrive);
+          u_monitor.print_input(track.node, track.in_port, track.in_vc);
+        end
         shown++;
       end
     end
     for (int n = 0; n < Nodes; n++) begin
       if (node_live(CFG, n) && !idle[n]) $display("  router %0d is not idle", n);
+    end
+  endfunction
+
+  // Fail the run when a packet has been in the mesh for longer than the age limit
+  int first_open = 0;
+
+  function automatic void check_ages();
+    while (first_open < packets.size() && packets[first_open].delivered) first_open++;
+    for (int i = first_open; i < packets.size(); i++) begin
+      if (packets[i].delivered || packets[i].inject_cycle < 0) continue;
+      if (cycle - packets[i].inject_cycle <= age_limit) continue;
+      fail($sformatf(
+           "deadlock watchdog: packet %0d from endpoint %0d to %0d injected %0d cycles ago",
+           i,
+           packets[i].src,
+           packets[i].dst,
+           cycle - packets[i].inject_cycle
+           ));
+      report_outstanding();
+      $display("FAIL %s (%s configuration, deadlock watchdog)", test_name, NAME);
+      $fatal(1, "deadlock watchdog");
     end
   endfunction
 
@@ -491,6 +533,17 @@ module cld_mesh_harness
                   max_length)
           ));
         end
+        ModeOverload: begin
+          int cls;
+          if (next_random(1000) >= rate) continue;
+          flow = pick_flow(src);
+          if (flow < 0) continue;
+          cls  = cld_model_flow_class(flow);
+          kind = next_random(100) < escape_share ? KindEscape : KindAdaptive;
+          if (pending(src, cls * 3 + kind) >= 2) continue;
+          void'(new_packet(src, cld_model_flow_destination(flow), cls, kind, 1 + next_random(
+                           max_length)));
+        end
         ModeSaturation: begin
           if (!is_tile(src)) continue;
           for (int cls = 0; cls < 2; cls++) begin
@@ -556,6 +609,10 @@ module cld_mesh_harness
           end
           if (trace) $display("[%0d] endpoint %0d gets a credit on VC %0d", cycle, e, credit.vc);
         end
+        if (credit.report != '0) begin
+          fail($sformatf("endpoint %0d got allocation reports %b from its router", e, credit.report
+               ));
+        end
       end
       for (int n = 0; n < Nodes; n++) begin
         if (route_err[n].valid) begin
@@ -583,6 +640,9 @@ module cld_mesh_harness
         end
       end
 
+      // Stop a run in which a packet stays in the mesh too long
+      if (age_limit > 0 && cycle % 256 == 0) check_ages();
+
       // Stop a stalled network
       if (delivered_count < packets.size() && cycle - last_progress > StallLimit) begin
         fail($sformatf(
@@ -604,6 +664,21 @@ module cld_mesh_harness
 
   // ---------------------------------------------------------------------------
   // Configuration bus
+
+  // Adaptive masks that a test narrows, by router and destination
+  int mask_override[int];
+
+  function automatic int route_mask(int node, int dest);
+    if (mask_override.exists(node * MaxNodes + dest)) return mask_override[node*MaxNodes+dest];
+    return cld_model_adaptive_mask(node, dest);
+  endfunction
+
+  // Take the model's entry with a narrowed adaptive mask where a test set one
+  function automatic int table_entry(int node, int dest);
+    cld_table_entry_t entry = cld_table_entry_t'(cld_model_table_entry(node, dest));
+    entry.adaptive = NumDirs'(route_mask(node, dest));
+    return int'(entry);
+  endfunction
 
   // Check the answers in the cycle after a request reached the routers
   function automatic void check_answer(input int node, input int offset, input bit write,
@@ -664,14 +739,14 @@ module cld_mesh_harness
       if (i >= 2) begin
         int node = node_list[i-2];
         int dest = dest_list[i-2];
-        check_answer(node, 4 * dest, write, 32'(cld_model_table_entry(node, dest)));
+        check_answer(node, 4 * dest, write, 32'(table_entry(node, dest)));
       end
       if (i < total) begin
         cfg_req.valid  <= 1'b1;
         cfg_req.write  <= write;
         cfg_req.node   <= cld_node_t'(node_list[i]);
         cfg_req.offset <= CfgOffsetWidth'(4 * dest_list[i]);
-        cfg_req.wdata  <= write ? 32'(cld_model_table_entry(node_list[i], dest_list[i])) : '0;
+        cfg_req.wdata  <= write ? 32'(table_entry(node_list[i], dest_list[i])) : '0;
       end else begin
         cfg_req.valid <= 1'b0;
         cfg_req.write <= 1'b0;
@@ -951,50 +1026,373 @@ module cld_mesh_harness
     wait_delivered(2000);
   endtask
 
-  // Five-flit packets around a 2x2 block of routers, each turning once
-  task automatic run_ring();
-    int corner[4];
-    int base_x = -1;
-    int base_y = -1;
-    for (int y = 0; y + 1 < int'(CFG.mesh_y) && base_x < 0; y++) begin
-      for (int x = 0; x + 1 < int'(CFG.mesh_x) && base_x < 0; x++) begin
-        if (region_at(
-                CFG, x, y
-            ) < 0 && region_at(
-                CFG, x + 1, y
-            ) < 0 && region_at(
-                CFG, x, y + 1
-            ) < 0 && region_at(
-                CFG, x + 1, y + 1
-            ) < 0 && (x >= 5 && y >= 5 || CFG.mesh_x < 8)) begin
-          base_x = x;
-          base_y = y;
-        end
+  // ---------------------------------------------------------------------------
+  // Adaptive VC reuse
+
+  // Routers of the ring test, in the order its packets travel
+  int ring[$];
+
+  // Port of a router that leads to a neighbouring router, or -1
+  function automatic int port_towards(int node, int next_node);
+    for (int dir = 0; dir < NumDirs; dir++) begin
+      if (cld_model_neighbour(node, dir) == next_node) return dir;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit live(int x, int y);
+    return x >= 0 && y >= 0 && x < int'(CFG.mesh_x) && y < int'(CFG.mesh_y) &&
+        region_at(CFG, x, y) < 0;
+  endfunction
+
+  // Take the 2x2 block at (5,5) in an 8x8 mesh, otherwise the ring of
+  // routers around the first region, walked counter-clockwise
+  function automatic void find_ring();
+    int x0;
+    int y0;
+    int x1;
+    int y1;
+    ring.delete();
+    if (CFG.mesh_x == 8 && CFG.mesh_y == 8) begin
+      x0 = 5;
+      y0 = 5;
+      x1 = 6;
+      y1 = 6;
+    end else begin
+      x0 = int'(CFG.regions[0].x0) - 1;
+      y0 = int'(CFG.regions[0].y0) - 1;
+      x1 = int'(CFG.regions[0].x0 + CFG.regions[0].width);
+      y1 = int'(CFG.regions[0].y0 + CFG.regions[0].height);
+    end
+    for (int x = x0; x < x1; x++) ring.push_back(y0 * CFG.mesh_x + x);
+    for (int y = y0; y < y1; y++) ring.push_back(y * CFG.mesh_x + x1);
+    for (int x = x1; x > x0; x--) ring.push_back(y1 * CFG.mesh_x + x);
+    for (int y = y1; y > y0; y--) ring.push_back(y * CFG.mesh_x + x0);
+    foreach (ring[k]) begin
+      if (!live(node_x(CFG, ring[k]), node_y(CFG, ring[k]))) begin
+        fail($sformatf("ring router %0d is not live", ring[k]));
+        ring.delete();
+        return;
       end
     end
-    if (base_x < 0) begin
-      fail("no 2x2 block of live routers");
+  endfunction
+
+  // Narrow the masks so that every packet of the ring, from router k to
+  // router k+2, goes through router k+1. Each narrowed mask keeps one port of
+  // the model's mask, so the tables stay valid and deadlock free.
+  function automatic void prepare_ring();
+    int count;
+    find_ring();
+    count = ring.size();
+    for (int k = 0; k < count; k++) begin
+      int first = ring[k];
+      int middle = ring[(k+1)%count];
+      int last = ring[(k+2)%count];
+      int turn = port_towards(first, middle);
+      int onward = port_towards(middle, last);
+      int first_mask = cld_model_adaptive_mask(first, last);
+      int middle_mask = cld_model_adaptive_mask(middle, last);
+      if (turn < 0 || onward < 0 || !first_mask[turn] || !middle_mask[onward]) begin
+        fail($sformatf("ring route %0d, %0d, %0d is not in the adaptive masks", first, middle, last
+             ));
+        continue;
+      end
+      mask_override[first*MaxNodes+last]  = 1 << turn;
+      mask_override[middle*MaxNodes+last] = 1 << onward;
+    end
+  endfunction
+
+  // Send packets from every ring router to the router two ahead, all at once,
+  // and expect them to drain. A length of 0 draws 1 to 5 flits, and class 2
+  // alternates the classes.
+  task automatic ring_round(input string title, input int per_router, input int length,
+                            input int cls, input int hold);
+    int count = ring.size();
+    int first = packets.size();
+    int fell = 0;
+    longint start = cycle;
+    $display("%s: %s", test_name, title);
+    if (hold > 0) foreach (ring[k]) sink_hold[node_tile(CFG, ring[k])] = 1'b1;
+    for (int i = 0; i < per_router; i++) begin
+      for (int k = 0; k < count; k++) begin
+        void'(new_packet(node_tile(CFG, ring[k]), node_tile(CFG, ring[(k+2)%count]),
+                         cls == 2 ? (i + k) % 2 : cls, KindAdaptive,
+                         length > 0 ? length : 1 + next_random(max_length)));
+      end
+    end
+    if (hold > 0) begin
+      repeat (hold) @(posedge clk);
+      foreach (ring[k]) sink_hold[node_tile(CFG, ring[k])] = 1'b0;
+    end
+    wait_delivered(3000);
+    for (int i = first; i < packets.size(); i++) begin
+      if (packets[i].eject_vc % 3 == KindEscape) fell++;
+    end
+    $display("%s:   %0d packets drained in %0d cycles, %0d of them fell back to escape", test_name,
+             packets.size() - first, cycle - start, fell);
+  endtask
+
+  // Rebuild the ring of design review R1. Four-flit packets are the ones that
+  // lock the ring when an adaptive VC is reused right after a tail, because
+  // four of them fill the four ring buffers exactly.
+  task automatic run_ring();
+    string names = "";
+    if (ring.size() < 4) begin
+      fail("no ring of routers in this configuration");
       return;
     end
-    corner[0] = base_y * CFG.mesh_x + base_x;
-    corner[1] = corner[0] + 1;
-    corner[2] = corner[0] + CFG.mesh_x + 1;
-    corner[3] = corner[0] + CFG.mesh_x;
-    $display("%s: ring of routers %0d, %0d, %0d, %0d", test_name, corner[0], corner[1], corner[2],
-             corner[3]);
+    foreach (ring[k]) names = {names, $sformatf(" (%0d,%0d)", node_x(CFG, ring[k]), node_y(CFG, ring[k]))};
+    $display("%s: ring of %0d routers:%s", test_name, ring.size(), names);
+    ring_round("one four-flit request per router", 1, 4, 0, 0);
+    ring_round("one five-flit request per router", 1, 5, 0, 0);
+    ring_round("one four-flit response per router", 1, 4, 1, 0);
+    ring_round("eight four-flit packets per router, sinks held for 200 cycles", 8, 4, 2, 200);
+    ring_round("eight five-flit packets per router, sinks held for 200 cycles", 8, 5, 2, 200);
+    ring_round("sixteen packets of 1 to 5 flits per router", 16, 0, 2, 0);
+    $display("%s: %0d packets delivered", test_name, delivered_count);
+  endtask
 
-    // Hold the sinks while the packets pile up, then let them go
-    for (int k = 0; k < 4; k++) sink_hold[node_tile(CFG, corner[k])] = 1'b1;
-    repeat (8) begin
-      for (int k = 0; k < 4; k++) begin
-        void'(new_packet(node_tile(CFG, corner[k]), node_tile(CFG, corner[(k+2)%4]), 0,
-                         KindAdaptive, 5));
+  // Hold the sink of one access point and send transit packets through its
+  // router. A request to the access point from the feeding router holds the
+  // adaptive VC into the access-point router with its tail, and the transit
+  // packets must go around it within the latency bound.
+  task automatic run_stalled();
+    int ap_endpoint = -1;
+    int node = -1;
+    int ap_dir = -1;
+    int feed_dir = -1;
+    int feeder = -1;
+    int sources[$];
+    int sinks[$];
+    int pair_src[$];
+    int pair_dst[$];
+    cld_packet blockers[$];
+    cld_packet transit[$];
+    int worst = 0;
+    int late = 0;
+    int fell = 0;
+    longint stall_end;
+
+    // Pick the access point, (3,5) south in the default configuration
+    for (int a = 0; a < NumAps && ap_endpoint < 0; a++) begin
+      int n = endpoint_node[Tiles+a];
+      int d = endpoint_port[Tiles+a];
+      for (int side = 1; side <= 3 && ap_endpoint < 0; side += 2) begin
+        int f = cld_model_neighbour(n, (d + side) % NumDirs);
+        int e = cld_model_neighbour(n, (d + side + 2) % NumDirs);
+        if (f < 0 || e < 0 || !node_live(CFG, f) || !node_live(CFG, e)) continue;
+        if (CFG.mesh_x == 8 && !(node_x(CFG, n) == 3 && node_y(CFG, n) == 5)) continue;
+        ap_endpoint = Tiles + a;
+        node = n;
+        ap_dir = d;
+        feeder = f;
+        feed_dir = (d + side + 2) % NumDirs;
       end
     end
-    repeat (200) @(posedge clk);
-    for (int k = 0; k < 4; k++) sink_hold[node_tile(CFG, corner[k])] = 1'b0;
+    if (ap_endpoint < 0) begin
+      fail("no access point with live routers on both sides");
+      return;
+    end
+
+    // Transit pairs from the feeding side to the far side whose adaptive hop
+    // from the feeding router goes through the access-point router
+    begin
+      int n = feeder;
+      while (sources.size() < 2 && n >= 0 && node_live(CFG, n)) begin
+        sources.push_back(n);
+        n = cld_model_neighbour(n, (feed_dir + 2) % NumDirs);
+      end
+      n = cld_model_neighbour(node, feed_dir);
+      while (sinks.size() < 3 && n >= 0 && node_live(CFG, n)) begin
+        sinks.push_back(n);
+        n = cld_model_neighbour(n, feed_dir);
+      end
+    end
+    foreach (sources[s]) begin
+      foreach (sinks[d]) begin
+        if (route_mask(feeder, sinks[d]) != 1 << feed_dir) continue;
+        pair_src.push_back(node_tile(CFG, sources[s]));
+        pair_dst.push_back(node_tile(CFG, sinks[d]));
+      end
+    end
+    if (route_mask(feeder, node) != 1 << feed_dir || pair_src.size() < 2) begin
+      fail("the feeding router does not route through the access-point router");
+      return;
+    end
+    $display(
+        "%s: access point %0d at router (%0d,%0d) port %0d held, fed from (%0d,%0d), %0d transit pairs",
+        test_name, ap_endpoint - Tiles, node_x(CFG, node), node_y(CFG, node), ap_dir, node_x(
+        CFG, feeder), node_y(CFG, feeder), pair_src.size());
+
+    // Stall the access point behind requests from the feeding router and its own tile
+    sink_hold[ap_endpoint] = 1'b1;
+    for (int i = 0; i < ap_feeders; i++) begin
+      blockers.push_back(new_packet(node_tile(CFG, feeder), ap_endpoint, 0, KindAdaptive, 5));
+    end
+    repeat (2) blockers.push_back(new_packet(node_tile(CFG, node), ap_endpoint, 0, KindAdaptive, 5));
+    repeat (60) @(posedge clk);
+
+    // Send transit traffic of both classes while the access point stays stalled
+    stall_end = cycle + stall_cycles;
+    while (cycle < stall_end && errors < 20) begin
+      @(posedge clk);
+      if (cycle + 2 * latency_bound >= stall_end) continue;
+      foreach (pair_src[i]) begin
+        int cls;
+        int kind;
+        if (next_random(1000) >= rate) continue;
+        cls = next_random(2);
+        kind = next_random(100) < escape_share ? KindEscape : KindAdaptive;
+        if (pending(pair_src[i], cls * 3 + kind) >= 2) continue;
+        transit.push_back(new_packet(pair_src[i], pair_dst[i], cls, kind, 1 + next_random(
+                                     max_length)));
+      end
+    end
+
+    // Every transit packet must have arrived within the bound
+    foreach (transit[i]) begin
+      int latency = int'(transit[i].eject_cycle - transit[i].inject_cycle);
+      if (!transit[i].delivered) latency = int'(cycle - transit[i].inject_cycle);
+      if (transit[i].inject_cycle < 0) latency = int'(cycle - transit[i].create_cycle);
+      if (latency > worst) worst = latency;
+      if (!transit[i].delivered || latency > latency_bound) late++;
+      if (transit[i].kind == KindAdaptive && transit[i].eject_vc % 3 == KindEscape) fell++;
+    end
+    $display(
+        "%s: %0d transit packets during a stall of %0d cycles, worst latency %0d cycles (bound %0d), %0d fell back to escape",
+        test_name, transit.size(), stall_cycles, worst, latency_bound, fell);
+    if (transit.size() < 20) fail($sformatf("only %0d transit packets were sent", transit.size()));
+    if (late > 0) fail($sformatf("%0d transit packets late or stuck behind the access point", late));
+    if (blockers[0].delivered) fail("the held access point took a whole five-flit packet");
+
+    // Release the access point and let everything drain
+    sink_hold[ap_endpoint] = 1'b0;
+    last_progress = cycle;
     wait_delivered(5000);
-    $display("%s: %0d packets delivered", test_name, delivered_count);
+  endtask
+
+  // Stream five-flit packets from router U through D to E on the request
+  // adaptive VC and measure how often U grants that VC
+  task automatic run_spacing();
+    int u = -1;
+    int source;
+    int target;
+    longint window_open;
+    longint window_close;
+    longint first_head = -1;
+    longint last_head = -1;
+    int adaptive_heads = 0;
+    int escape_heads = 0;
+    int flits = 0;
+    int widest = 0;
+    real spacing;
+
+    // Take the first row with three live routers in a line
+    for (int y = int'(CFG.mesh_y) - 1; y >= 0 && u < 0; y--) begin
+      for (int x = 0; x + 2 < int'(CFG.mesh_x) && u < 0; x++) begin
+        if (live(x, y) && live(x + 1, y) && live(x + 2, y)) u = y * CFG.mesh_x + x;
+      end
+    end
+    if (u < 0) begin
+      fail("no three routers in a line");
+      return;
+    end
+    source = node_tile(CFG, u);
+    target = node_tile(CFG, u + 2);
+    if (route_mask(u, u + 2) != 1 << PortEast || route_mask(u + 1, u + 2) != 1 << PortEast) begin
+      fail("the line is not routed east on its adaptive masks");
+      return;
+    end
+    $display("%s: five-flit requests from (%0d,%0d) through (%0d,%0d) to (%0d,%0d)", test_name,
+             node_x(CFG, u), node_y(CFG, u), node_x(CFG, u + 1), node_y(CFG, u + 1), node_x(
+             CFG, u + 2), node_y(CFG, u + 2));
+
+    // Keep the source backlogged and watch the east output of U
+    window_open  = cycle + warmup_cycles;
+    window_close = window_open + run_cycles;
+    while (cycle < window_close && errors < 20) begin
+      cld_flit_t flit;
+      while (pending(source, VcReqAdaptive) < 3) begin
+        void'(new_packet(source, target, 0, KindAdaptive, 5));
+      end
+      @(posedge clk);
+      flit = u_mesh.router_out_flit[u][PortEast];
+      if (cycle < window_open || !flit.valid) continue;
+      flits++;
+      if (!flit.head) continue;
+      if (flit.vc == VcReqEscape) escape_heads++;
+      if (flit.vc != VcReqAdaptive) continue;
+      if (last_head >= 0 && int'(cycle - last_head) > widest) widest = int'(cycle - last_head);
+      if (first_head < 0) first_head = cycle;
+      last_head = cycle;
+      adaptive_heads++;
+    end
+
+    // Report the mean spacing of adaptive grants
+    if (adaptive_heads < 2) begin
+      fail("fewer than two adaptive heads in the window");
+      return;
+    end
+    spacing = real'(last_head - first_head) / real'(adaptive_heads - 1);
+    $display(
+        "%s: %0d adaptive heads every %.2f cycles (widest gap %0d), %0d escape heads, %.3f flit per cycle on the link",
+        test_name, adaptive_heads, spacing, widest, escape_heads, real'(flits) / real'(run_cycles));
+    if (spacing > spacing_limit) begin
+      fail($sformatf("adaptive grants every %.2f cycles, more than %.1f", spacing, spacing_limit));
+    end
+    wait_delivered(2000);
+  endtask
+
+  // Keep every endpoint offering packets of 1 to 5 flits in both classes at a
+  // rate that reaches or passes saturation, with the deadlock watchdog armed
+  task automatic run_overload();
+    longint start = cycle;
+    longint flits_start;
+    int fell = 0;
+    int adaptive = 0;
+    int worst = 0;
+    int worst_id = 0;
+    real accepted;
+    traffic_mode = ModeOverload;
+    window_start = cycle;
+    window_end = cycle + run_cycles;
+    $display("%s: %0d packets per 1000 cycles per endpoint for %0d cycles, patience %0d", test_name,
+             rate, run_cycles, patience);
+    while (cycle < window_end && errors < 20) begin
+      @(posedge clk);
+      if ((cycle - start) % 5000 == 0) begin
+        $display("%s: cycle %0d, %0d packets delivered, %0d in flight or queued", test_name,
+                 cycle - start, delivered_count, packets.size() - delivered_count);
+        $fflush();
+      end
+    end
+    traffic_mode = ModeIdle;
+    accepted = real'(window_flits) / real'(Tiles) / real'(run_cycles);
+    wait_delivered(20000);
+    foreach (packets[i]) begin
+      int latency = int'(packets[i].eject_cycle - packets[i].inject_cycle);
+      if (latency > worst) begin
+        worst = latency;
+        worst_id = i;
+      end
+      if (packets[i].kind != KindAdaptive) continue;
+      adaptive++;
+      if (packets[i].eject_vc % 3 == KindEscape) fell++;
+    end
+    $display(
+        "%s: worst latency %0d cycles, packet %0d from endpoint %0d to %0d on VC %0d, %0d flits, arrived on VC %0d",
+        test_name, worst, worst_id, packets[worst_id].src, packets[worst_id].dst,
+        packets[worst_id].vc(), packets[worst_id].length, packets[worst_id].eject_vc);
+    $display(
+        "%s: %0d packets, %.3f flit/node/cycle accepted at the tiles, %0d of %0d adaptive packets fell back to escape",
+        test_name, packets.size(), accepted, fell, adaptive);
+    if (monitor_on) begin
+      $display(
+          "%s: link monitor counts %0d fall-backs at the source router and %0d mid-route, and at most %0d grants of an escape VC past a waiting escape head",
+          test_name, u_monitor.fallback_source, u_monitor.fallback_midroute,
+          u_monitor.escape_passed_worst);
+      if (u_monitor.fallback_midroute == 0) fail("no adaptive packet fell back mid-route");
+    end
   endtask
 
   task automatic run_random();
@@ -1075,6 +1473,7 @@ module cld_mesh_harness
 
     // Forget the delivered and dropped packets
     packets.delete();
+    first_open = 0;
     delivered_count = 0;
     last_progress   = cycle;
   endtask
@@ -1290,11 +1689,14 @@ module cld_mesh_harness
       flows_from[cld_model_flow_source(f)].push_back(f);
     end
 
+    // Narrow the masks of the ring test before the tables are written
+    if (test_name == "ring") prepare_ring();
+
     // Give the monitor the routes
     for (int n = 0; n < Nodes; n++) begin
       if (!node_live(CFG, n)) continue;
       for (int d = 0; d < Nodes; d++) begin
-        u_monitor.set_route(n, d, cld_model_adaptive_mask(n, d), cld_model_escape_port(n, d));
+        u_monitor.set_route(n, d, route_mask(n, d), cld_model_escape_port(n, d));
       end
     end
 
@@ -1327,6 +1729,9 @@ module cld_mesh_harness
       "around_region": run_around_region();
       "corner_fallback": run_corner_fallback();
       "ring": run_ring();
+      "stalled": run_stalled();
+      "spacing": run_spacing();
+      "overload": run_overload();
       "random": run_random();
       "saturation": run_saturation();
       "openloop": run_openloop();

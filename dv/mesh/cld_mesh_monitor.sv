@@ -93,6 +93,16 @@ module cld_mesh_monitor
   int express_passed = 0;
   cld_packet_track express_worst;
 
+  // Heads of other input ports granted the escape VC that a waiting escape
+  // head asked for, by the waiting packet
+  localparam int EscapePassLimit = 8;
+  int escape_passed[int];
+  int escape_passed_worst = 0;
+
+  // Fall-backs over the whole run, at the source router and further on
+  longint fallback_source = 0;
+  longint fallback_midroute = 0;
+
   // Loop up to variables, which Verilator does not unroll
   int node_limit = Nodes;
   int port_limit = NumPorts;
@@ -409,6 +419,8 @@ module cld_mesh_monitor
     if (in_window(cycle_i) && !last) head_hops[kind]++;
     if (track.start_kind == KindAdaptive && kind == KindEscape && track.fallback_router == 0) begin
       track.fallback_router = track.routers;
+      if (track.routers == 1) fallback_source++;
+      else fallback_midroute++;
       if (in_window(cycle_i)) begin
         fallback_at[track.routers<MaxRouters?track.routers : MaxRouters-1]++;
         fallback_node[node]++;
@@ -449,6 +461,67 @@ module cld_mesh_monitor
         };
       end
       track.path.push_back(hop);
+    end
+  endfunction
+
+  // Count a grant of an escape output VC against every escape head of
+  // another input port that has waited at the front of its VC for it. The
+  // specification grants such a head before each other port has won the VC
+  // twice, so more than eight passes break its bound. A head counts only
+  // from three cycles after it reached the front, which leaves out grants
+  // that it could not have seen.
+  function automatic void count_escape_passes(int node, int port, int vc, int from_port);
+    longint granted = cycle_i - 2;
+    for (int p = 0; p < port_limit; p++) begin
+      queued_flit_t front;
+      cld_packet_track track;
+      int wanted;
+      if (p == from_port || input_queue[node][p][vc].size() == 0) continue;
+      front = input_queue[node][p][vc][0];
+      if (!front.head || !tracks.exists(front.id)) continue;
+      if (front.arrive + 3 > granted || front_since[node][p][vc] + 3 > granted) continue;
+      track = tracks[front.id];
+      wanted = node == track.dst_node ? track.dst_port : route_escape[node][track.dst_node];
+      if (wanted != port) continue;
+      if (!escape_passed.exists(front.id)) escape_passed[front.id] = 0;
+      escape_passed[front.id]++;
+      if (escape_passed[front.id] > escape_passed_worst) escape_passed_worst = escape_passed[front.id];
+      if (escape_passed[front.id] == EscapePassLimit + 1) begin
+        complain($sformatf(
+                 "escape packet %0d at router %s port %s passed %0d times for port %s VC %0d",
+                 front.id,
+                 node_name(
+                     node
+                 ),
+                 port_name(
+                     p
+                 ),
+                 escape_passed[front.id],
+                 port_name(
+                     port
+                 ),
+                 vc
+                 ));
+      end
+    end
+  endfunction
+
+  // Print the packets queued at an input VC and the output VCs of the router
+  function automatic void print_input(int node, int port, int vc);
+    string line = "";
+    foreach (input_queue[node][port][vc][i]) begin
+      queued_flit_t entry = input_queue[node][port][vc][i];
+      line = {line, $sformatf(" %0d%s%s", entry.id, entry.head ? "h" : "", entry.tail ? "t" : "")};
+    end
+    $display("    input queue, front first:%s (front since %0d)", line, front_since[node][port][vc]);
+    for (int p = 0; p < port_limit; p++) begin
+      if (!present[node][p]) continue;
+      line = "";
+      for (int v = 0; v < vc_limit; v++) begin
+        line = {line, $sformatf(" VC %0d held by %0d with %0d credits,", v, holder[node][p][v],
+                                credit_count[node][p][v])};
+      end
+      $display("    output %s:%s", port_name(p), line);
     end
   endfunction
 
@@ -560,7 +633,11 @@ module cld_mesh_monitor
           $sformatf(
           "router %s port %s VC %0d sent without a credit", node_name(node), port_name(port), vc));
     end
-    if (flit.head) head_leaves(node, port, flit, id);
+    if (flit.head) begin
+      head_leaves(node, port, flit, id);
+      if (escape_passed.exists(id)) escape_passed.delete(id);
+      if (vc % 3 == KindEscape) count_escape_passes(node, port, vc, in_port);
+    end
 
     // Keep the output's recent flits for express traces
     history[node][port][history_next[node][port]] = '{

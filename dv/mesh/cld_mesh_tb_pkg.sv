@@ -31,6 +31,7 @@ package cld_mesh_tb_pkg;
     longint create_cycle;
     longint inject_cycle;
     longint eject_cycle;
+    int eject_vc;
     bit delivered;
 
     function int vc();
