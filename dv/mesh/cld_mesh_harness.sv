@@ -132,6 +132,7 @@ module cld_mesh_harness
   int worst_margin;
   int express_worst_margin;
   int express_delivered = 0;
+  longint overload_refused = 0;
 
   localparam int ModeIdle = 0;
   localparam int ModeRandom = 1;
@@ -540,7 +541,10 @@ module cld_mesh_harness
           if (flow < 0) continue;
           cls  = cld_model_flow_class(flow);
           kind = next_random(100) < escape_share ? KindEscape : KindAdaptive;
-          if (pending(src, cls * 3 + kind) >= 2) continue;
+          if (pending(src, cls * 3 + kind) >= 2) begin
+            overload_refused++;
+            continue;
+          end
           void'(new_packet(src, cld_model_flow_destination(flow), cls, kind, 1 + next_random(
                            max_length)));
         end
@@ -1132,9 +1136,9 @@ module cld_mesh_harness
              packets.size() - first, cycle - start, fell);
   endtask
 
-  // Rebuild the ring of design review R1. Four-flit packets are the ones that
-  // lock the ring when an adaptive VC is reused right after a tail, because
-  // four of them fill the four ring buffers exactly.
+  // Rebuild the ring of design review R1. Four packets lock a ring of four
+  // buffers only if they hold sixteen flits between them, so the rounds send
+  // four-flit packets as well as five-flit and mixed ones.
   task automatic run_ring();
     string names = "";
     if (ring.size() < 4) begin
@@ -1386,6 +1390,8 @@ module cld_mesh_harness
     $display(
         "%s: %0d packets, %.3f flit/node/cycle accepted at the tiles, %0d of %0d adaptive packets fell back to escape",
         test_name, packets.size(), accepted, fell, adaptive);
+    $display("%s: %.1f%% of the offered packets found their source queue full", test_name,
+             100.0 * overload_refused / (overload_refused + packets.size()));
     if (monitor_on) begin
       $display(
           "%s: link monitor counts %0d fall-backs at the source router and %0d mid-route, and at most %0d grants of an escape VC past a waiting escape head",
