@@ -1275,8 +1275,8 @@ module cld_mesh_harness
     wait_delivered(5000);
   endtask
 
-  // Stream five-flit packets from router U through D to E on the request
-  // adaptive VC and measure how often U grants that VC
+  // Stream packets of +length flits from router U through D to E on the
+  // request adaptive VC and measure how often U grants that VC
   task automatic run_spacing();
     int u = -1;
     int source;
@@ -1307,9 +1307,9 @@ module cld_mesh_harness
       fail("the line is not routed east on its adaptive masks");
       return;
     end
-    $display("%s: five-flit requests from (%0d,%0d) through (%0d,%0d) to (%0d,%0d)", test_name,
-             node_x(CFG, u), node_y(CFG, u), node_x(CFG, u + 1), node_y(CFG, u + 1), node_x(
-             CFG, u + 2), node_y(CFG, u + 2));
+    $display("%s: %0d-flit requests from (%0d,%0d) through (%0d,%0d) to (%0d,%0d)", test_name,
+             max_length, node_x(CFG, u), node_y(CFG, u), node_x(CFG, u + 1), node_y(CFG, u + 1),
+             node_x(CFG, u + 2), node_y(CFG, u + 2));
 
     // Keep the source backlogged and watch the east output of U
     window_open  = cycle + warmup_cycles;
@@ -1317,7 +1317,7 @@ module cld_mesh_harness
     while (cycle < window_close && errors < 20) begin
       cld_flit_t flit;
       while (pending(source, VcReqAdaptive) < 3) begin
-        void'(new_packet(source, target, 0, KindAdaptive, 5));
+        void'(new_packet(source, target, 0, KindAdaptive, max_length));
       end
       @(posedge clk);
       flit = u_mesh.router_out_flit[u][PortEast];
@@ -1341,6 +1341,8 @@ module cld_mesh_harness
     $display(
         "%s: %0d adaptive heads every %.2f cycles (widest gap %0d), %0d escape heads, %.3f flit per cycle on the link",
         test_name, adaptive_heads, spacing, widest, escape_heads, real'(flits) / real'(run_cycles));
+    $display("%s: link monitor checked %0d allocation reports and %0d adaptive grants before all credits were back",
+             test_name, u_monitor.reports_seen, u_monitor.reuse_grants);
     if (spacing > spacing_limit) begin
       fail($sformatf("adaptive grants every %.2f cycles, more than %.1f", spacing, spacing_limit));
     end
@@ -1397,6 +1399,8 @@ module cld_mesh_harness
           "%s: link monitor counts %0d fall-backs at the source router and %0d mid-route, and at most %0d grants of an escape VC past a waiting escape head",
           test_name, u_monitor.fallback_source, u_monitor.fallback_midroute,
           u_monitor.escape_passed_worst);
+      $display("%s: link monitor checked %0d allocation reports and %0d adaptive grants before all credits were back",
+               test_name, u_monitor.reports_seen, u_monitor.reuse_grants);
       if (u_monitor.fallback_midroute == 0) fail("no adaptive packet fell back mid-route");
     end
   endtask
@@ -1727,7 +1731,7 @@ module cld_mesh_harness
     cfg_req.drain <= 1'b0;
     last_progress = cycle;
     engine_on = 1'b1;
-    monitor_on = instrument || test_name == "express";
+    monitor_on = instrument || test_name inside {"express", "ring", "stalled", "spacing", "overload"};
     $display("%s: tables loaded, starting traffic at cycle %0d", test_name, cycle);
 
     case (test_name)

@@ -200,6 +200,185 @@ module cld_mesh_monitor
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Allocation reports
+
+  // Reports and credits are taken two cycles late, in the cycle in which the
+  // heads granted with them appear on the links, so that every step below
+  // works in the time of the upstream allocator
+  localparam int ReportDelay = 2;
+  cld_credit_t [Nodes-1:0][NumPorts-1:0] report_delay[ReportDelay];
+
+  // Per adaptive output VC on a router link: the head not yet reported (or
+  // -1), the cycle it was on the link and its destination, and the credits
+  // as the allocator counts them
+  int unreported[Nodes][NumPorts][NumClasses];
+  longint unreported_sent[Nodes][NumPorts][NumClasses];
+  int unreported_dst_node[Nodes][NumPorts][NumClasses];
+  int unreported_dst_port[Nodes][NumPorts][NumClasses];
+  int grant_credits[Nodes][NumPorts][NumVcs];
+  longint reports_seen = 0;
+  longint reuse_grants = 0;
+
+  // Latest departure of each packet, kept a few cycles past its ejection
+  int depart_node[int];
+  longint depart_head[int];
+  longint depart_tail[int];
+  int forget_id[$];
+  longint forget_at[$];
+
+  initial begin
+    for (int n = 0; n < node_limit; n++) begin
+      for (int p = 0; p < port_limit; p++) begin
+        for (int c = 0; c < NumClasses; c++) unreported[n][p][c] = -1;
+        for (int vc = 0; vc < vc_limit; vc++) grant_credits[n][p][vc] = VcDepth;
+      end
+    end
+    foreach (report_delay[i]) report_delay[i] = '0;
+  end
+
+  function automatic bit router_link(int node, int port);
+    return present[node][port] && !leaves_mesh(node, port);
+  endfunction
+
+  // Check one report against the head it belongs to, in link cycle at
+  function automatic void take_report(int node, int port, int cls, longint at);
+    int id = unreported[node][port][cls];
+    int next_node = neighbour(CFG, node, port);
+    bit to_access_point;
+    if (id < 0) begin
+      complain($sformatf(
+               "router %s port %s got a class %0d report with no head outstanding",
+               node_name(
+                   node
+               ),
+               port_name(
+                   port
+               ),
+               cls
+               ));
+      return;
+    end
+    reports_seen++;
+    to_access_point = next_node == unreported_dst_node[node][port][cls] &&
+        facing_region[next_node][unreported_dst_port[node][port][cls]];
+
+    // A report leaves at the earliest one cycle after the head's first stage 1
+    if (at < unreported_sent[node][port][cls] + 2) begin
+      complain($sformatf("packet %0d reported to router %s in cycle %0d, %0d cycles after its head",
+                         id, node_name(node), at, at - unreported_sent[node][port][cls]));
+    end
+
+    // An access-point allocation is reported with the tail's switch grant,
+    // and any other no later than the head's switch grant
+    if (to_access_point) begin
+      if (!depart_node.exists(id) || depart_node[id] != next_node || depart_tail[id] != at + 1) begin
+        complain($sformatf(
+                 "packet %0d to an access point at %s reported in cycle %0d, its tail left in %0d",
+                 id,
+                 node_name(
+                     next_node
+                 ),
+                 at,
+                 depart_node.exists(
+                     id
+                 ) && depart_node[id] == next_node ? depart_tail[id] : -1
+                 ));
+      end
+    end else if (depart_node.exists(id) && depart_node[id] == next_node && depart_head[id] <= at) begin
+      complain($sformatf("packet %0d reported by %s in cycle %0d after its head left in %0d", id,
+                         node_name(next_node), at, depart_head[id]));
+    end
+    unreported[node][port][cls] = -1;
+  endfunction
+
+  // Follow the reports and check the grants of adaptive heads on router links
+  function automatic void reuse_step();
+    cld_credit_t late[Nodes-1:0][NumPorts-1:0];
+    longint at = cycle_i - ReportDelay;
+
+    // Forget departures of packets that left the mesh
+    while (forget_at.size() > 0 && forget_at[0] <= cycle_i) begin
+      int id = forget_id.pop_front();
+      void'(forget_at.pop_front());
+      if (depart_node.exists(id)) begin
+        depart_node.delete(id);
+        depart_head.delete(id);
+        depart_tail.delete(id);
+      end
+    end
+    for (int n = 0; n < node_limit; n++) begin
+      for (int p = 0; p < port_limit; p++) late[n][p] = report_delay[ReportDelay-1][n][p];
+    end
+    for (int i = ReportDelay - 1; i > 0; i--) report_delay[i] = report_delay[i-1];
+    report_delay[0] = out_credit_i;
+
+    for (int n = 0; n < node_limit; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int p = 0; p < port_limit; p++) begin
+        cld_flit_t flit = out_flit_i[n][p];
+        int cls = int'(flit.vc) / 3;
+        if (!router_link(n, p)) continue;
+
+        // Grant of an adaptive head, made with the state before this cycle's reports
+        if (flit.valid && flit.head && int'(flit.vc) % 3 == KindAdaptive) begin
+          if (unreported[n][p][cls] >= 0 && grant_credits[n][p][flit.vc] < VcDepth) begin
+            complain($sformatf(
+                     "router %s port %s VC %0d granted packet %0d with packet %0d unreported and %0d credits",
+                     node_name(n), port_name(p), flit.vc, header_id(flit),
+                     unreported[n][p][cls], grant_credits[n][p][flit.vc]));
+          end
+          if (grant_credits[n][p][flit.vc] < VcDepth) reuse_grants++;
+        end
+
+        // Reports and credits of the grant cycle
+        if (late[n][p].valid) begin
+          if (grant_credits[n][p][late[n][p].vc] < VcDepth) grant_credits[n][p][late[n][p].vc]++;
+        end
+        for (int c = 0; c < NumClasses; c++) if (late[n][p].report[c]) take_report(n, p, c, at);
+
+        // A free VC with every credit back has no head unreported
+        for (int c = 0; c < NumClasses; c++) begin
+          int vc = c * 3 + KindAdaptive;
+          if (unreported[n][p][c] >= 0 && holder[n][p][vc] < 0 &&
+              grant_credits[n][p][vc] == VcDepth && !(flit.valid && int'(flit.vc) == vc)) begin
+            complain($sformatf(
+                     "router %s port %s VC %0d has every credit back with packet %0d unreported",
+                     node_name(n), port_name(p), vc, unreported[n][p][c]));
+            unreported[n][p][c] = -1;
+          end
+        end
+
+        // Charge the flit and mark its head unreported
+        if (!flit.valid) continue;
+        grant_credits[n][p][flit.vc]--;
+        if (flit.head && int'(flit.vc) % 3 == KindAdaptive) begin
+          cld_header_t header = flit.payload[HeaderWidth-1:0];
+          unreported[n][p][cls] = header_id(flit);
+          unreported_sent[n][p][cls] = cycle_i;
+          unreported_dst_node[n][p][cls] = int'(header.dst.node);
+          unreported_dst_port[n][p][cls] = int'(header.dst.port);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int header_id(cld_flit_t flit);
+    cld_header_t header = flit.payload[HeaderWidth-1:0];
+    return int'(header.addr);
+  endfunction
+
+  // Record where and when a packet's head and tail last left a router
+  function automatic void record_departure(int node, int port, cld_flit_t flit, int id);
+    depart_node[id] = node;
+    if (flit.head) depart_head[id] = cycle_i;
+    if (flit.tail) depart_tail[id] = cycle_i;
+    if (flit.tail && leaves_mesh(node, port)) begin
+      forget_id.push_back(id);
+      forget_at.push_back(cycle_i + 2 * ReportDelay + 2);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Usable output check
 
   // An output VC as allocation sees it
@@ -216,7 +395,8 @@ module cld_mesh_monitor
 
   function automatic bit adaptive_grantable(int node, int port, int vc, longint at);
     if (!vc_free(node, port, vc, at)) return 1'b0;
-    return leaves_mesh(node, port) || credit_view[node][port][vc] == VcDepth;
+    return leaves_mesh(node, port) || credit_view[node][port][vc] == VcDepth ||
+        unreported[node][port][vc/3] < 0;
   endfunction
 
   // Tell whether the front flit of an input VC could have left on an output
@@ -228,7 +408,6 @@ module cld_mesh_monitor
     int base = vc - kind;
     int escape;
     logic [NumPorts-1:0] considered;
-    bit any_grantable = 1'b0;
     bit any_qualifies = 1'b0;
     longint waited;
 
@@ -254,10 +433,7 @@ module cld_mesh_monitor
     // Adaptive heads qualify on a grantable VC with a credit, or fall back
     for (int p = 0; p < port_limit; p++) begin
       if (!considered[p]) continue;
-      if (adaptive_grantable(node, p, vc, at)) begin
-        any_grantable = 1'b1;
-        if (credit_view[node][p][vc] > 0) any_qualifies = 1'b1;
-      end
+      if (adaptive_grantable(node, p, vc, at) && credit_view[node][p][vc] > 0) any_qualifies = 1'b1;
     end
     if (considered[port] && adaptive_grantable(node, port, vc, at)) begin
       if (credit_view[node][port][vc] > 0) return 1'b1;
@@ -266,7 +442,7 @@ module cld_mesh_monitor
     if (front_since[node][in_port][vc] > front.arrive + 1)
       waited = at - front_since[node][in_port][vc];
     if (port != escape || any_qualifies) return 1'b0;
-    if (any_grantable && waited < patience_i) return 1'b0;
+    if (considered != '0 && waited < patience_i) return 1'b0;
     return vc_ready(node, port, base + KindEscape, at);
   endfunction
 
@@ -621,6 +797,7 @@ module cld_mesh_monitor
       return;
     end
     front = input_queue[node][in_port][in_vc].pop_front();
+    record_departure(node, port, flit, id);
     front_since[node][in_port][in_vc] = cycle_i - 1;
     port_sent[node][in_port] = 1'b1;
     if (in_vc % 3 == KindExpress) port_sent_express[node][in_port] = 1'b1;
@@ -805,6 +982,9 @@ module cld_mesh_monitor
       end
       for (int i = CreditDelay - 1; i > 0; i--) credit_delay[i] = credit_delay[i-1];
       credit_delay[0] = out_credit_i;
+
+      // Follow the allocation reports before the departures change the VC state
+      reuse_step();
 
       // Take departures from the input VCs
       foreach (port_sent[n]) port_sent[n] = '0;
