@@ -41,6 +41,8 @@ module cld_mesh_harness
   int stall_cycles;
   int latency_bound;
   int ap_feeders;
+  string ring_shape;
+  int ring_span;
   real spacing_limit;
 
   // Clock and reset
@@ -197,6 +199,8 @@ module cld_mesh_harness
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 2000;
     if (!$value$plusargs("bound=%d", latency_bound)) latency_bound = 200;
     if (!$value$plusargs("ap_feeders=%d", ap_feeders)) ap_feeders = 1;
+    if (!$value$plusargs("ring=%s", ring_shape)) ring_shape = "block";
+    if (!$value$plusargs("span=%d", ring_span)) ring_span = 2;
     if (!$value$plusargs("spacing_limit=%f", spacing_limit)) spacing_limit = 8.0;
     instrument = $test$plusargs("instrument");
     express_priority = $test$plusargs("express_priority");
@@ -1049,15 +1053,16 @@ module cld_mesh_harness
         region_at(CFG, x, y) < 0;
   endfunction
 
-  // Take the 2x2 block at (5,5) in an 8x8 mesh, otherwise the ring of
-  // routers around the first region, walked counter-clockwise
+  // Take the 2x2 block at (5,5) in an 8x8 mesh, or with +ring=region or in
+  // a smaller mesh the ring of routers around the first region, walked
+  // counter-clockwise
   function automatic void find_ring();
     int x0;
     int y0;
     int x1;
     int y1;
     ring.delete();
-    if (CFG.mesh_x == 8 && CFG.mesh_y == 8) begin
+    if (CFG.mesh_x == 8 && CFG.mesh_y == 8 && ring_shape != "region") begin
       x0 = 5;
       y0 = 5;
       x1 = 6;
@@ -1082,31 +1087,29 @@ module cld_mesh_harness
   endfunction
 
   // Narrow the masks so that every packet of the ring, from router k to
-  // router k+2, goes through router k+1. Each narrowed mask keeps one port of
+  // router k+span, goes along the ring. Each narrowed mask keeps one port of
   // the model's mask, so the tables stay valid and deadlock free.
   function automatic void prepare_ring();
     int count;
     find_ring();
     count = ring.size();
     for (int k = 0; k < count; k++) begin
-      int first = ring[k];
-      int middle = ring[(k+1)%count];
-      int last = ring[(k+2)%count];
-      int turn = port_towards(first, middle);
-      int onward = port_towards(middle, last);
-      int first_mask = cld_model_adaptive_mask(first, last);
-      int middle_mask = cld_model_adaptive_mask(middle, last);
-      if (turn < 0 || onward < 0 || !first_mask[turn] || !middle_mask[onward]) begin
-        fail($sformatf("ring route %0d, %0d, %0d is not in the adaptive masks", first, middle, last
-             ));
-        continue;
+      int last = ring[(k+ring_span)%count];
+      for (int hop = 0; hop < ring_span; hop++) begin
+        int here = ring[(k+hop)%count];
+        int port = port_towards(here, ring[(k+hop+1)%count]);
+        int mask = cld_model_adaptive_mask(here, last);
+        if (port < 0 || !mask[port]) begin
+          fail($sformatf("ring hop from router %0d towards router %0d is not in the adaptive mask",
+                         here, last));
+          continue;
+        end
+        mask_override[here*MaxNodes+last] = 1 << port;
       end
-      mask_override[first*MaxNodes+last]  = 1 << turn;
-      mask_override[middle*MaxNodes+last] = 1 << onward;
     end
   endfunction
 
-  // Send packets from every ring router to the router two ahead, all at once,
+  // Send packets from every ring router to the router +span ahead, all at once,
   // and expect them to drain. A length of 0 draws 1 to 5 flits, and class 2
   // alternates the classes.
   task automatic ring_round(input string title, input int per_router, input int length,
@@ -1119,7 +1122,7 @@ module cld_mesh_harness
     if (hold > 0) foreach (ring[k]) sink_hold[node_tile(CFG, ring[k])] = 1'b1;
     for (int i = 0; i < per_router; i++) begin
       for (int k = 0; k < count; k++) begin
-        void'(new_packet(node_tile(CFG, ring[k]), node_tile(CFG, ring[(k+2)%count]),
+        void'(new_packet(node_tile(CFG, ring[k]), node_tile(CFG, ring[(k+ring_span)%count]),
                          cls == 2 ? (i + k) % 2 : cls, KindAdaptive,
                          length > 0 ? length : 1 + next_random(max_length)));
       end
@@ -1138,7 +1141,9 @@ module cld_mesh_harness
 
   // Rebuild the ring of design review R1. Four packets lock a ring of four
   // buffers only if they hold sixteen flits between them, so the rounds send
-  // four-flit packets as well as five-flit and mixed ones.
+  // four-flit packets as well as shorter, five-flit and mixed ones. With
+  // +span=3 every packet crosses three ring links, the deadlock that the
+  // Murphi model finds for reuse right after a tail.
   task automatic run_ring();
     string names = "";
     if (ring.size() < 4) begin
@@ -1146,7 +1151,9 @@ module cld_mesh_harness
       return;
     end
     foreach (ring[k]) names = {names, $sformatf(" (%0d,%0d)", node_x(CFG, ring[k]), node_y(CFG, ring[k]))};
-    $display("%s: ring of %0d routers:%s", test_name, ring.size(), names);
+    $display("%s: ring of %0d routers:%s, each packet crossing %0d ring links", test_name,
+             ring.size(), names, ring_span);
+    ring_round("one two-flit request per router", 1, 2, 0, 0);
     ring_round("one four-flit request per router", 1, 4, 0, 0);
     ring_round("one five-flit request per router", 1, 5, 0, 0);
     ring_round("one four-flit response per router", 1, 4, 1, 0);
