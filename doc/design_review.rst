@@ -51,7 +51,7 @@ and the specification and no RTL.
        it is free and all its credits have returned. Escape and express VCs
        are reusable once the tail has left. This rule was later relaxed by
        the allocation reports of U1.
-     - Every router test checks each grant of an adaptive VC on a router link against an empty downstream buffer or a reported head, and ``router/adaptive_reuse`` grants one by report. ``mesh_default/adaptive_ring`` (``make measure``) builds the ring.
+     - Every router test checks each grant of an adaptive VC on a router link against an empty downstream buffer or a reported head, and ``router/adaptive_reuse`` grants one by report. ``mesh_default/adaptive_ring`` and ``mesh/small_adaptive_ring`` build the ring again.
    * - R2
      - With application-specific tables for one flow from (1,0) to the access
        point at (3,2), the escape route goes east first, but the adaptive mask

@@ -9,7 +9,14 @@ it runs and is reported but does not fail ``make test``.
 Failing tests
 -------------
 
-None at present.
+- ``mesh/small_stalled_access_point_escape`` (``xfail``): with an access point
+  stalled and three five-flit requests for it sent from the neighbouring
+  router, the second and third requests fall back to escape and hold the
+  escape buffer of the access-point router's input. Transit packets that fall
+  back to escape on that link wait behind them for the whole stall (14 of 96
+  late, worst 1,991 cycles in a 2,000-cycle stall). The tail report of an
+  access-point allocation protects the adaptive VCs only, as the router
+  specification states.
 
 Missed targets
 --------------
@@ -188,12 +195,14 @@ Weaknesses
 - In the stream build a transit packet granted behind a local packet can
   wait until the receiver has formed the credit packets of refused packets
   that hold the local ejection buffers. No test covers this.
-- A packet for an access point that has fallen back to escape waits in the
-  escape buffer of the access-point router while the region stalls, and
-  transit packets on that escape VC wait behind it for the whole stall
-  (``mesh/small_stalled_access_point_escape``, marked ``xfail``, worst 1,991
-  cycles over a stall of 2,000). The allocation reports protect the adaptive
-  VCs only.
+- Past saturation one packet can wait as long as the overload lasts. In
+  ``mesh/small_overload`` (every endpoint backlogged for 20,000 cycles) a
+  four-flit response on the escape VC arrived 20,207 cycles after injection,
+  when the load stopped. The link monitor finds no escape head passed more
+  than six times at a free output VC, so the per-hop bound of the router
+  specification holds. The wait comes from escape VCs held by packets that
+  wait behind others along the route around the region. At the knee
+  (``small_overload_at_saturation``) the worst latency is 133 cycles.
 - The express bound runs (``make measure``, ``mesh_default/express_bound``
   and ``express_bound_seed2`` to ``seed4``) were made before adaptive VC
   reuse and the patience reset of 16, and have not been run since.

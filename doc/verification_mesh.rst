@@ -52,7 +52,8 @@ scoreboard checks every arriving flit:
   first and last flit, and no other head arrives on that VC before the tail;
 - no sink VC ever holds more than four flits, and no sender ever gets a credit
   that would take it above four;
-- no router reports a route error.
+- no router reports a route error;
+- no credit that a router returns to an endpoint carries an allocation report.
 
 The small build (``dv/mesh``) also binds a probe into every router that
 records the router's reset at each falling clock edge. A concurrent assertion
@@ -69,7 +70,7 @@ Table loading
 ~~~~~~~~~~~~~
 
 The harness writes every entry of every live router with drain set and
-patience from ``+patience`` (4 by default). It makes one access every three
+patience from ``+patience`` (the reset value of PATIENCE, 16, by default). It makes one access every three
 cycles. For each access it checks that the owning router answers exactly one
 cycle after it sees the request, with ack set and err clear, and that no other
 node answers. It then reads every entry back, compares it with the model, and
@@ -283,13 +284,58 @@ measurements, run in the default-configuration build.
        single adaptive port and a different escape port. A held sink fills the
        adaptive channel behind that port, and a probe packet must then arrive
        within 200 cycles by falling back to escape.
-   * - ``adaptive_ring``
-     - default
-     - Eight five-flit packets from each router of the 2x2 block at (5,5) to
-       the opposite corner, so each turns once around the ring. The sinks are
-       held for 200 cycles while the packets pile up. Every packet must then
-       arrive, which it cannot if an adaptive VC is granted behind another
-       packet's tail.
+   * - ``adaptive_ring``, ``small_adaptive_ring``
+     - both
+     - The ring of design review R1, built again on narrowed masks so that
+       every packet goes from a ring router through the next one to the one
+       after it. The ring is the 2x2 block at (5,5) in the default
+       configuration and the twelve routers around the region in the small
+       one. Seven rounds are sent at once from every ring router: one two-flit
+       request, one four-flit request, one five-flit request, one four-flit
+       response, eight four-flit and eight five-flit packets of both classes
+       with the sinks held for 200 cycles, and sixteen packets of 1 to 5
+       flits. Each round must drain within 3,000 cycles. Four packets lock a
+       ring of four buffers only if they hold sixteen flits, hence the
+       four-flit rounds.
+   * - ``adaptive_ring_region``, ``small_adaptive_ring_three_hops``
+     - both
+     - The same rounds on the ring of twelve routers around the center region
+       (the region of the small configuration) with every packet crossing
+       three ring links (``+ring=region +span=3``). This is the deadlock that
+       the Murphi model of the reuse rule finds when an adaptive VC is reused
+       right after a tail without the credit condition.
+   * - ``stalled_access_point``, ``small_stalled_access_point``
+     - both
+     - The sink of one access point, (3,5) south in the default
+       configuration, stops for 2,000 cycles behind one five-flit request from
+       the neighbouring router and two from its own tile. Transit packets of
+       1 to 5 flits in both classes run from the neighbouring side through the
+       access-point router meanwhile, and each must arrive within 200 cycles
+       of injection (``+bound``).
+   * - ``small_stalled_access_point_escape``
+     - small
+     - The same with three requests from the neighbouring router
+       (``+ap_feeders=3``), so that requests for the access point also hold
+       the escape VC of that link. Marked ``xfail`` (known issues).
+   * - ``spacing``, ``small_spacing``, ``small_spacing_one_flit``
+     - both
+     - Packets streamed from the tile of router U through D to E in a line
+       on the request adaptive VC, with the source kept backlogged. The test
+       prints the mean spacing of adaptive heads on U's output to D and fails
+       above ``+spacing_limit`` (8 cycles for five-flit packets, 5 for
+       one-flit packets).
+   * - ``overload``, ``overload_at_saturation`` and their ``small_`` forms
+     - both
+     - Every endpoint offers packets of 1 to 5 flits over the all-to-all
+       graph in both classes, 10% on the escape VC, at a rate set by
+       ``+rate`` (packets per 1,000 cycles), keeping at most two queued per
+       VC. ``+rate=1000`` keeps every source backlogged, and the
+       ``at_saturation`` lines run at the knee. After the window the load
+       stops and every packet must arrive. The deadlock watchdog
+       (``+age_limit``) fails the run when a packet has been in the mesh
+       longer than its limit, and the link monitor must see adaptive packets
+       fall back mid-route. The test prints the accepted throughput at the
+       tiles, the fall-back counts and the worst latency.
    * - ``saturation_short``, ``small_saturation``
      - both
      - Five-flit packets among tiles, half in each class, with every source
@@ -338,7 +384,15 @@ Cover points
    * - Full VC buffers at every sink, credits returned one per cycle
      - ``small_random_slow_sinks``
    * - Four packets in a ring of adaptive channels, each turning once
-     - ``adaptive_ring``
+     - ``adaptive_ring``, ``small_adaptive_ring``
+   * - Packets crossing three links of a ring of adaptive channels
+     - ``adaptive_ring_region``, ``small_adaptive_ring_three_hops``
+   * - Transit traffic through a router whose access point is stalled
+     - ``stalled_access_point``, ``small_stalled_access_point``
+   * - Adaptive VC on a router link granted again on an allocation report
+     - ``spacing``, ``small_spacing``, ``overload`` and every test with the link monitor on
+   * - Adaptive packet falling back to escape after the source router
+     - ``overload``, ``small_overload`` and their ``at_saturation`` forms
    * - Express flits beside backlogged best-effort traffic
      - ``small_express``
    * - Table write and read-back on every router, with only the owner answering
@@ -392,14 +446,31 @@ loaded.
      - sink readiness in percent
    * - ``+length``
      - 5
-     - longest packet in flits
+     - longest packet in flits (the packet length of the spacing test)
    * - ``+escape``, ``+express``
      - 10, 10
      - percent of random packets sent on the escape and express VCs. In the
        express test ``+express`` is the bucket rate in 1/256 flit per cycle.
    * - ``+patience``
-     - 4
+     - 16 (PATIENCE reset)
      - escape patience driven on the configuration bus
+   * - ``+age_limit``
+     - 0 (off)
+     - deadlock watchdog: fail when an injected packet has not arrived after
+       this many cycles
+   * - ``+stall``, ``+bound``, ``+ap_feeders``
+     - 2000, 200, 1
+     - stalled-access-point test: stall length, transit latency bound and
+       the number of requests for the access point from the neighbouring
+       router
+   * - ``+ring``, ``+span``
+     - ``block``, 2
+     - ring test: ``region`` takes the ring around the first region in the
+       default configuration too, and ``+span`` is the number of ring links
+       each packet crosses
+   * - ``+spacing_limit``
+     - 8
+     - spacing test: the mean spacing of adaptive grants above which it fails
    * - ``+warmup``, ``+cycles``, ``+target``
      - 2000, 20000, 0
      - measurement window and the throughput the test must reach
@@ -869,6 +940,45 @@ express packets. ``express_short`` met it with a margin of 2, and
 asks for. Every measurement above was repeated on the rewritten router input
 buffers and gave the same figures.
 
+Adaptive VC reuse
+~~~~~~~~~~~~~~~~~
+
+The reuse tests were run with allocation reports and a patience of 8, before
+the reset value became 16 (``make test``, benches ``mesh`` and
+``mesh_default``, seeds as listed in the test lists).
+
+.. list-table:: Reuse tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Measured
+   * - ``spacing``, ``small_spacing``
+     - An adaptive head every 6.25 cycles for five-flit packets (0.800 flit
+       per cycle, the credit-loop limit), no fall-back
+   * - ``small_spacing_one_flit``
+     - An adaptive head every 5.00 cycles (0.200 flit per cycle)
+   * - ``adaptive_ring``, ``small_adaptive_ring``,
+       ``small_adaptive_ring_three_hops``
+     - Every round drains, the slowest in 382 cycles (eight five-flit packets
+       per router after a 200-cycle hold, three ring links)
+   * - ``stalled_access_point``, ``small_stalled_access_point``
+     - 378 and 129 transit packets during the stall, worst latency 56 and 35
+       cycles against the bound of 200
+   * - ``overload_at_saturation`` (52 per 1,000 cycles),
+       ``small_overload_at_saturation`` (65)
+     - 0.172 and 0.268 flit/node/cycle accepted at the tiles, 22% and 16% of
+       the adaptive packets fell back to escape (2,880 of 12,854 and 3,574 of
+       22,728), worst latency 924 and 133 cycles
+   * - ``overload``, ``small_overload`` (every source backlogged)
+     - 0.108 and 0.219 flit/node/cycle, worst latency 4,626 and 20,207
+       cycles (known issues), no deadlock
+
+The ``overload`` figures of the default configuration are over a window of
+4,000 cycles. The accepted throughput of these runs is not the saturation
+figure of the requirements, which the open-loop measurement gives with tile
+traffic only.
+
 Open-loop saturation measurement
 --------------------------------
 
@@ -931,7 +1041,19 @@ contents and every output VC's holder and credits, and checks on every flit:
   without a credit on its output VC;
 - no credit returns beyond the depth, and no input VC holds more than four
   flits;
-- flits leave every input VC in the order they arrived.
+- flits leave every input VC in the order they arrived;
+- on every router link, an adaptive head is granted only while the head sent
+  before it on that VC has been reported or all four credits are back, no
+  report comes with no head outstanding, a free VC with every credit back has
+  no head unreported, and each report comes at its time in the router
+  specification: at least two cycles after the head was on the link, no later
+  than one cycle before the head leaves the downstream router, and for an
+  access point exactly one cycle before the tail leaves;
+- no escape head is passed more than eight times at its output VC by heads of
+  other input ports while it waits at the front of its VC (counted from three
+  cycles after it reached the front), the bound of VC allocation.
+
+The monitor also runs in the ring, stalled, spacing and overload tests.
 
 A fault fails the test. In the express test the monitor also counts the
 cycles in which a best-effort flit took an output that a waiting express
@@ -980,9 +1102,10 @@ express tail show. A body flit can use the output that its packet holds when
 that VC has a credit. An escape or express head can use its own
 kind of VC on its escape port when that VC is free and has a credit. An
 adaptive head can use the adaptive VC of a port in its mask when that VC is
-free, has all four credits back on a router link and has a credit. It can
+free, has all four credits back or no head unreported on a router link and
+has a credit. It can
 use the escape VC on its escape port when no adaptive VC qualifies and
-either none is grantable or the head has waited for the patience. Because a
+its mask is empty or the head has waited for the patience. Because a
 head asks for one output VC per cycle, a head that asked for a VC another
 input won is counted as a loss on any other port it could have taken.
 
