@@ -9,34 +9,52 @@ task_timeout=${TASK_TIMEOUT:-1800}
 caught=0
 missed=0
 
-# Fault patch, proof file and the tasks it must fail
+# Fault patch, proof file and the tasks it must fail, each named from the repository root
+# without its extension. A proof file without tasks is given as "-".
 faults=(
-  "credit_not_decremented cld_router credit packet"
-  "lost_flit cld_router packet"
-  "wrong_escape_port cld_router packet"
+  "dv/formal/faults/credit_not_decremented dv/formal/cld_router credit packet"
+  "dv/formal/faults/lost_flit dv/formal/cld_router packet"
+  "dv/formal/faults/wrong_escape_port dv/formal/cld_router packet"
+  "dv/formal_units/faults/flit_lost dv/formal_units/cld_input_unit -"
+  "dv/formal/faults/lost_flit dv/formal_units/cld_sw_alloc_xbar -"
+  "dv/formal/faults/wrong_escape_port dv/formal_units/cld_route arrival"
+  "dv/formal/faults/credit_not_decremented dv/formal_units/cld_vc_alloc -"
 )
 
 # Keep only the faults named in FAULTS, when it is set
 if [ -n "${FAULTS:-}" ]; then
   kept=()
   for row in "${faults[@]}"; do
+    fault=${row%% *}
     for name in $FAULTS; do
-      [ "${row%% *}" = "$name" ] && kept+=("$row")
+      [ "$(basename "$fault")" = "$name" ] && kept+=("$row")
     done
   done
   faults=("${kept[@]}")
   echo "[note] only $FAULTS"
 fi
 
+# Keep only the proofs of one folder, when FAULT_FOLDER is set
+if [ -n "${FAULT_FOLDER:-}" ]; then
+  kept=()
+  for row in "${faults[@]}"; do
+    read -r _ proof _ <<<"$row"
+    [ "$(dirname "$proof")" = "${FAULT_FOLDER%/}" ] && kept+=("$row")
+  done
+  faults=("${kept[@]}")
+  echo "[note] only the proofs of $FAULT_FOLDER"
+fi
+
 for row in "${faults[@]}"; do
-  read -r fault proof tasks <<<"$row"
-  copy="$build_root/$fault"
+  read -r patch_file proof tasks <<<"$row"
+  fault=$(basename "$patch_file")
+  copy="$build_root/$fault-$(basename "$proof")"
   rm -rf "$copy"
   mkdir -p "$copy"
 
   # Apply the fault to a copy of the sources
   cp -r "$root/rtl" "$root/dv" "$copy/"
-  if ! patch -s -p1 -d "$copy" <"dv/formal/faults/$fault.patch"; then
+  if ! patch -s -p1 -d "$copy" <"$patch_file.patch"; then
     echo "[FAIL] $fault: patch does not apply"
     missed=$((missed + 1))
     continue
@@ -47,7 +65,10 @@ for row in "${faults[@]}"; do
   for task in $tasks; do
     echo "[run] $fault against $proof/$task"
     start=$SECONDS
-    (cd "$copy" && timeout "$task_timeout" sby -f -d "work_$task" "dv/formal/$proof.sby" "$task" \
+    task_arg=$task
+    [ "$task" = - ] && task_arg=""
+    # shellcheck disable=SC2086
+    (cd "$copy" && timeout "$task_timeout" sby -f -d "work_$task" "$proof.sby" $task_arg \
       >"sby_$task.log" 2>&1)
     status=$(awk '{print $1}' "$copy/work_$task/status" 2>/dev/null)
     where=$(grep -m1 'failed assertion' "$copy/sby_$task.log" | sed 's/.*failed assertion //')
