@@ -39,6 +39,31 @@ that proves each property and how far.
        the adaptive mask
      - ``cld_router/packet``, ``cld_mesh``
      - Bounded, depth 6
+   * - An adaptive head follows an unreported one on a router link only
+       after its report
+     - ``cld_router/packet``
+     - Bounded, depth 6
+   * - Every flit written to an input VC is read exactly once and in order,
+       none from an empty VC, the front control matches its buffer entry,
+       and no level passes four
+     - ``cld_input_unit``
+     - Full proof, k-induction
+   * - At most one flit leaves each input and enters each output per cycle,
+       on the output VC its input VC holds, and the flit that crosses is
+       the one read from the front of that VC
+     - ``cld_sw_alloc_xbar``
+     - Full proof, k-induction
+   * - Heads take the loaded table entries, escape and express heads
+       request the escape port, adaptive heads only ports of the mask or
+       the escape port, and every unroutable entry is marked
+     - ``cld_route/arrival``, ``lookahead``, ``table``, ``request``
+     - Full proof, k-induction
+   * - An output VC has at most one holder, from the head's grant until
+       the tail is sent, credit counts stay within zero and four, and an
+       adaptive VC to a router is granted into a buffer that is not empty
+       only when every head sent on it has been reported
+     - ``cld_vc_alloc``
+     - Full proof, k-induction
    * - A head refused a free output VC is granted within the stated bound
      - ``cld_router/packet``
      - Asserted to depth 6, which no head can wait long enough to reach, so
@@ -174,11 +199,19 @@ reach cover below narrows it.
        it. Each input VC starts with four credits.
    * - Packets
      - The flits of a packet on one input VC are sent head to tail without
-       another packet between them. Packet length is free, except that the
-       tracked packet has at most five flits.
+       another packet between them. A packet has one to five flits
+       (``MaxPacketFlits``), the longest for which adaptive VC reuse is free
+       of deadlock, so the harness ends every packet at its fifth flit.
    * - Downstream
      - A credit is returned only for a VC that holds a flit, as early as the
        cycle after the flit arrives, or never.
+   * - Allocation reports
+     - On the north, east and south ports, which lead to routers, a report
+       of a class comes only while a head that has arrived on that class's
+       adaptive VC is unreported, as early as its arrival and at the latest
+       with the credit of its packet's tail (the credit that empties the VC
+       once the tail has arrived). The harness forces the report with that
+       credit. The local and region ports send no reports.
    * - Destinations
      - Every head is addressed to node 25, to its east neighbour (node 26) or
        to node 0, with a free port number, so the router meets a head for
@@ -246,6 +279,13 @@ immediate assertion in the proof and by a concurrent assertion in Verilator.
    * - ``interleave``
      - On every output VC a head arrives only with no packet open and a body
        flit only with one open.
+     - ``packet``
+   * - ``reuse_early``
+     - On a router port no adaptive head arrives while the head before it on
+       the same VC is unreported, unless its report comes in that cycle. The
+       link rule delivers every report by the last credit of its packet, so
+       such a head could only have been granted into a buffer that is not
+       empty with a head unreported.
      - ``packet``
    * - ``wrong_port``
      - A forwarded head had a usable entry. An escape or express head leaves
@@ -644,7 +684,7 @@ free inputs into legal traffic:
   buffered flit.
 - The solver may mark one packet, at the cycle and source it chooses. Its
   flits carry the mark.
-- The patience value is four, its reset value. Reset is asserted in the
+- The patience value is eight, its reset value. Reset is asserted in the
   first cycle only.
 - Registers without a reset (buffer contents, link payload registers) start
   at zero. This removes about 49,000 free initial bits, and it means the

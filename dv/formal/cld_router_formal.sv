@@ -24,8 +24,9 @@ module cld_router_formal
     input logic          [NumPorts-1:0] send_track_i,
 
     // Free choices of the downstream receivers
-    input logic    [NumPorts-1:0] return_i,
-    input cld_vc_t [NumPorts-1:0] return_vc_i,
+    input logic    [NumPorts-1:0]                 return_i,
+    input cld_vc_t [NumPorts-1:0]                 return_vc_i,
+    input logic    [NumPorts-1:0][NumClasses-1:0] report_i,
 
     // Configuration bus, idle during traffic
     input cld_cfgbus_req_t cfg_req_i
@@ -215,6 +216,21 @@ module cld_router_formal
     end
   end
 
+  // Count the flits of every open packet upstream, which ends at MaxPacketFlits
+  logic [NumPorts-1:0][NumVcs-1:0][2:0] up_flits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_flits_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (in_flit[p].valid && in_flit[p].vc < cld_vc_t'(NumVcs)) begin
+          up_flits_q[p][in_flit[p].vc] <= in_flit[p].tail ? 3'd0 : up_flits_q[p][in_flit[p].vc] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Shape legal flits from the free choices
   always_comb begin
     logic claimed;
@@ -246,18 +262,70 @@ module cld_router_formal
       in_flit[p].vc = vc;
       in_flit[p].head = head;
       in_flit[p].tail = send_tail_i[p] ||
-          (in_tracked[p] && tag.seq == SeqWidth'(TRACK_FLITS - 1));
+          (in_tracked[p] && tag.seq == SeqWidth'(TRACK_FLITS - 1)) ||
+          (!head && up_flits_q[p][vc] == 3'(MaxPacketFlits - 1));
       in_flit[p].route = in_route[p];
       in_flit[p].payload = tag;
     end
   end
 
   // Return credits only for buffered flits
+  logic [NumPorts-1:0][NumClasses-1:0] down_report;
+
   always_comb begin
     for (int o = 0; o < NumPorts; o++) begin
       out_credit[o].valid = return_i[o] && return_vc_i[o] < cld_vc_t'(NumVcs) &&
           down_level[o][return_vc_i[o]] != '0;
       out_credit[o].vc = return_vc_i[o];
+      out_credit[o].report = down_report[o];
+    end
+  end
+
+  // Report downstream allocations of adaptive heads as a router would
+  // A router link reports a head only after it has arrived and while it is unreported, and
+  // at the latest with the credit of its packet's tail, which is the credit that empties the
+  // VC once the tail has arrived. Other links send no reports.
+  localparam int unsigned ClassVcs = 3;
+
+  logic [NumPorts-1:0][NumClasses-1:0] down_unreported_q;
+  logic [NumPorts-1:0][NumClasses-1:0] tail_credit;
+  logic [NumPorts-1:0][NumClasses-1:0] head_arrive;
+  logic [NumPorts-1:0][NumClasses-1:0] reuse_early;
+
+  always_comb begin
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int unsigned w;
+        logic        link;
+        w = c * ClassVcs + 1;
+        link = o < NumDirs && RouterLinks[o%NumDirs];
+        head_arrive[o][c] = link && out_flit[o].valid && out_flit[o].head &&
+            out_flit[o].vc == cld_vc_t'(w);
+        tail_credit[o][c] = down_unreported_q[o][c] && !down_open[o][w] &&
+            down_level[o][w] == LevelWidth'(1) && return_i[o] && return_vc_i[o] == cld_vc_t'(w);
+        down_report[o][c] = link && down_unreported_q[o][c] &&
+            (report_i[o][c] || tail_credit[o][c]);
+
+        // A head follows an unreported one only into an empty buffer, which the link rule
+        // rules out, so no head may arrive before the report of the one ahead
+        reuse_early[o][c] = head_arrive[o][c] && down_unreported_q[o][c] && !down_report[o][c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_unreported_q <= '0;
+    end else begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (head_arrive[o][c]) begin
+            down_unreported_q[o][c] <= 1'b1;
+          end else if (down_report[o][c]) begin
+            down_unreported_q[o][c] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -874,6 +942,7 @@ module cld_router_formal
       assert (interleave == '0);
       assert (wrong_port == '0);
       assert (wrong_route == '0);
+      assert (reuse_early == '0);
 `endif
 `ifdef CHECK_INVARIANTS
       assert (input_count_bad == '0);
@@ -920,6 +989,9 @@ module cld_router_formal
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_held == '0)
   else $error("cld_router_formal: output VC granted while held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reuse_early == '0)
+  else $error("cld_router_formal: adaptive head sent behind a head not yet reported");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) wrong_port == '0)
   else $error("cld_router_formal: head left by a port its loaded entry does not name");

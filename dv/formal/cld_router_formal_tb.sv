@@ -19,6 +19,7 @@ module cld_router_formal_tb;
   logic            [    NumPorts-1:0] send_track;
   logic            [    NumPorts-1:0] return_credit;
   cld_vc_t         [    NumPorts-1:0] return_vc;
+  logic            [    NumPorts-1:0][NumClasses-1:0] report;
   cld_cfgbus_req_t                    cfg_req;
   int unsigned                        flits_out;
   int unsigned                        tracked_out;
@@ -38,6 +39,7 @@ module cld_router_formal_tb;
       .send_track_i(send_track),
       .return_i(return_credit),
       .return_vc_i(return_vc),
+      .report_i(report),
       .cfg_req_i(cfg_req)
   );
 
@@ -90,6 +92,7 @@ module cld_router_formal_tb;
       send_track[p] = ($urandom_range(3) == 0);
       return_credit[p] = ($urandom_range(2) != 0);
       return_vc[p] = cld_vc_t'($urandom_range(NumVcs - 1));
+      report[p] = NumClasses'($urandom) & NumClasses'($urandom);
     end
     cfg_req.patience = PatienceWidth'($urandom_range(8));
     // Close open packets and return credits, so a sunk tracked packet can be let go
@@ -137,6 +140,7 @@ module cld_router_formal_tb;
     send_track = '0;
     return_credit = '0;
     return_vc = '0;
+    report = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;

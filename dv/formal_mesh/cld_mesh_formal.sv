@@ -261,6 +261,8 @@ module cld_mesh_formal
       int p;
       n = endpoint_node(e);
       p = endpoint_port(e);
+      // Interfaces send no allocation reports
+      sink_credit[e].report = '0;
       if (sinks_ready) begin
         sink_credit[e].valid = 1'b0;
         sink_credit[e].vc    = '0;
@@ -321,7 +323,7 @@ module cld_mesh_formal
   assign loaded = 1'b1;
   always_comb begin
     cfg_req          = '0;
-    cfg_req.patience = PatienceWidth'(4);
+    cfg_req.patience = CfgPatienceReset;
   end
 `else
   localparam int unsigned LoadWidth = $clog2(Nodes * Nodes + 1);
@@ -343,7 +345,7 @@ module cld_mesh_formal
     node             = int'(load_q) / Nodes;
     dest             = int'(load_q) % Nodes;
     cfg_req          = '0;
-    cfg_req.patience = PatienceWidth'(4);
+    cfg_req.patience = CfgPatienceReset;
     if (!loaded) begin
       cfg_req.valid  = 1'b1;
       cfg_req.write  = 1'b1;

@@ -18,6 +18,10 @@ module cld_input_unit_formal
     input logic [PAYLOAD_WIDTH-1:0] send_payload_i,
     input logic                     mark_i,
 
+    // Straps, held constant
+    input logic                report_enable_i,
+    input logic [NumPorts-1:0] region_port_i,
+
     // Free choices of stage 1
     input logic                    pop_i,
     input cld_vc_t                 pop_vc_i,
@@ -58,6 +62,7 @@ module cld_input_unit_formal
   // Upstream credits and open packets, and flits not yet popped
   logic         [NumVcs-1:0][   LevelWidth-1:0]  up_level_q;
   logic         [NumVcs-1:0]                     up_open_q;
+  logic         [NumVcs-1:0][              2:0]  up_flits_q;
   logic         [NumVcs-1:0][   LevelWidth-1:0]  held_q;
   logic                                          popped_q;
   cld_vc_t                                       popped_vc_q;
@@ -97,6 +102,7 @@ module cld_input_unit_formal
   logic         [NumVcs-1:0]                     count_bad;
   logic         [NumVcs-1:0]                     slot_bad;
   logic                                          place_bad;
+  logic         [NumClasses-1:0]                 report_bad;
 
   assign view_in = u_unit.in_q;
   assign view_in_here = u_unit.in_here_q;
@@ -110,6 +116,10 @@ module cld_input_unit_formal
   assign view_front = u_unit.front_q;
   assign view_pending = u_unit.pending;
   assign view_state = u_unit.state_q;
+
+  cld_port_t    [NumVcs-1:0]                     view_out_port;
+
+  assign view_out_port = u_unit.out_port_q;
 
   // Give the slot that lies a number of places past a one-hot slot
   function automatic logic [SlotWidth-1:0] slot_after(logic [VcDepth-1:0] slot,
@@ -128,14 +138,16 @@ module cld_input_unit_formal
   endfunction
 
   // Send legal flits within the upstream credits
-  // A flit on VC 6 or 7 is let through, because the unit must drop it without a credit.
+  // A flit on VC 6 or 7 is let through, because the unit must drop it without a credit. A
+  // packet ends at its fifth flit, the longest that adaptive VC reuse allows.
   always_comb begin
     logic known;
     known = send_vc_i < cld_vc_t'(NumVcs);
     flit.valid = send_i && (!known || up_level_q[send_vc_i] < LevelWidth'(VcDepth));
     flit.vc = send_vc_i;
     flit.head = !known || !up_open_q[send_vc_i];
-    flit.tail = send_tail_i;
+    flit.tail = send_tail_i ||
+        (known && !flit.head && up_flits_q[send_vc_i] == 3'(MaxPacketFlits - 1));
     flit.route = send_route_i;
     flit.payload = send_payload_i;
   end
@@ -163,6 +175,8 @@ module cld_input_unit_formal
       .rst_ni(rst_ni),
       .flit_i(flit),
       .credit_o(credit),
+      .report_enable_i(report_enable_i),
+      .region_port_i({1'b0, region_port_i[NumDirs-1:0]}),
       .front_valid_o(front_valid),
       .front_o(front),
       .active_o(active),
@@ -200,6 +214,7 @@ module cld_input_unit_formal
     if (!rst_ni) begin
       up_level_q     <= '0;
       up_open_q      <= '0;
+      up_flits_q     <= '0;
       held_q         <= '0;
       popped_q       <= 1'b0;
       popped_vc_q    <= '0;
@@ -217,7 +232,8 @@ module cld_input_unit_formal
         up_level_q[v] <= up_level_q[v] + LevelWidth'(arrive[v]) - LevelWidth'(back[v]);
         held_q[v] <= held_q[v] + LevelWidth'(arrive[v]) - LevelWidth'(pop[v]);
         if (arrive[v]) begin
-          up_open_q[v] <= !flit.tail;
+          up_open_q[v]  <= !flit.tail;
+          up_flits_q[v] <= flit.tail ? 3'd0 : up_flits_q[v] + 1'b1;
         end
         if (pop[v]) begin
           popped_vc_q <= cld_vc_t'(v);
@@ -239,6 +255,57 @@ module cld_input_unit_formal
           track_ahead_q <= track_ahead_q - 1'b1;
         end
       end
+    end
+  end
+
+  // Follow the allocation report of the packet on each adaptive VC
+  localparam int unsigned ClassVcs = 3;
+
+  logic [NumClasses-1:0] reported_q;
+  logic [NumClasses-1:0] tail_credit;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      tail_credit[c] = credit.valid && credit.vc == cld_vc_t'(c * ClassVcs + 1) && read_flit.tail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (tail_credit[c]) begin
+          reported_q[c] <= 1'b0;
+        end else if (credit.report[c]) begin
+          reported_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Report every adaptive packet towards a router exactly once, at the latest with the credit
+  // of its tail, and nothing on other links
+  // Whether the packet on the VC has been reported follows from its state: it is reported once
+  // it holds an output VC that is not an access point, or once it is being sunk.
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      int unsigned a;
+      logic        seen;
+      logic        owed;
+      logic        to_region;
+      a = c * ClassVcs + 1;
+      seen = reported_q[c] || credit.report[c];
+      to_region = int'(view_out_port[a]) < NumDirs && region_port_i[view_out_port[a]];
+      owed = report_enable_i && ((view_state[a] == 2'd1 && !to_region) || view_state[a] == 2'd2);
+      report_bad[c] = (credit.report[c] && (!report_enable_i || reported_q[c])) ||
+          (tail_credit[c] ? report_enable_i && !seen : seen != owed);
+    end
+
+    // A VC whose tail is being read has closed, which the report invariant relies on
+    for (int v = 0; v < NumVcs; v++) begin
+      report_bad[0] |= credit.valid && credit.vc == cld_vc_t'(v) && read_flit.tail &&
+          view_state[v] != 2'd0;
     end
   end
 
@@ -330,8 +397,13 @@ module cld_input_unit_formal
   // Hold reset in the first cycle only
   logic started_q = 1'b0;
 
+  logic                report_enable_q;
+  logic [NumPorts-1:0] region_port_q;
+
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
+    started_q       <= 1'b1;
+    report_enable_q <= report_enable_i;
+    region_port_q   <= region_port_i;
   end
 
   always_comb begin
@@ -339,6 +411,8 @@ module cld_input_unit_formal
       assume (!rst_ni);
     end else begin
       assume (rst_ni);
+      assume (report_enable_i == report_enable_q);
+      assume (region_port_i == region_port_q);
     end
   end
 
@@ -354,6 +428,7 @@ module cld_input_unit_formal
       assert (count_bad == '0);
       assert (slot_bad == '0);
       assert (!place_bad);
+      assert (report_bad == '0);
     end
   end
 `endif
@@ -380,6 +455,9 @@ module cld_input_unit_formal
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !idle_bad)
   else $error("cld_input_unit_formal: idle differs from the credits outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_bad == '0)
+  else $error("cld_input_unit_formal: adaptive packet reported twice, late or on a sink link");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    count_bad == '0 && slot_bad == '0 && !place_bad)

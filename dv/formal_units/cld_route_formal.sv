@@ -33,7 +33,7 @@ module cld_route_formal
     input logic       [NumPorts-1:0][NumVcs-1:0]                    head_i,
     input cld_route_t [NumPorts-1:0][NumVcs-1:0]                    head_route_i,
     input logic       [NumPorts-1:0][NumVcs-1:0][PatienceWidth-1:0] wait_count_i,
-    input logic       [NumPorts-1:0][NumVcs-1:0]                    out_grantable_i,
+    input logic       [NumPorts-1:0][NumVcs-1:0]                    out_ready_i,
     input logic       [NumPorts-1:0][NumVcs-1:0][  CreditWidth-1:0] out_credit_i
 );
 
@@ -59,6 +59,9 @@ module cld_route_formal
   cld_urgency_t     [NumPorts-1:0][NumVcs-1:0]        urgency;
   logic             [NumPorts-1:0]                    ejection;
   cld_node_t        [ NumDirs-1:0]                    neighbour_id;
+
+  // First cycle after reset over
+  logic                                               ranked_q;
 
   // Watched entry as the configuration bus last wrote it
   cld_table_entry_t                                   watch_q;
@@ -106,10 +109,10 @@ module cld_route_formal
       .next_rsp_i(next_rsp_i),
       .next_due_i(next_due_i),
       .next_route_o(next_route),
-      .head_i(head_i),
+      .head_i(head_i & {(NumPorts * NumVcs) {ranked_q}}),
       .head_route_i(head_route_i),
       .wait_count_i(wait_count_i),
-      .out_grantable_i(out_grantable_i),
+      .out_ready_i(out_ready_i),
       .out_credit_i(out_credit_i),
       .req_valid_o(req_valid),
       .req_port_o(req_port),
@@ -183,6 +186,38 @@ module cld_route_formal
     end
   end
 
+  // Keep no head waiting in the first cycle after reset, when every input VC is still empty,
+  // and check that the registered port ranking is the one of last cycle's credit counts
+  logic [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] credit_last_q;
+  logic                                             rank_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ranked_q      <= 1'b0;
+      credit_last_q <= '0;
+    end else begin
+      ranked_q      <= 1'b1;
+      credit_last_q <= out_credit_i;
+    end
+  end
+
+  always_comb begin
+    rank_bad = 1'b0;
+    for (int w = 0; w < NumVcs; w++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int other = 0; other < NumPorts; other++) begin
+          logic more;
+          logic fewer;
+          more  = credit_last_q[o][w] > credit_last_q[other][w];
+          fewer = credit_last_q[o][w] < credit_last_q[other][w];
+          rank_bad |= ranked_q && other != o &&
+              (u_route.sel_beats_q[w][o][other] != (o < other ? !fewer : more) ||
+               u_route.sel_beats_high_q[w][o][other] != (o < other ? more : !fewer));
+        end
+      end
+    end
+  end
+
   // Check every request against the route of its head
   // Escape and express heads ask for their own VC on the escape port. Adaptive heads ask for
   // the adaptive VC on a port of the mask, or at the destination with an empty mask on the
@@ -199,9 +234,9 @@ module cld_route_formal
         if (route.adaptive == '0 && int'(route.escape) < NumPorts && ejection[route.escape]) begin
           candidate[route.escape] = 1'b1;
         end
-        request_bad[p][v] = req_valid[p][v] && !head_i[p][v];
+        request_bad[p][v] = req_valid[p][v] && !(head_i[p][v] && ranked_q);
         if (cld_vc_t'(v) != escape_vc + 1'b1) begin
-          request_bad[p][v] |= req_valid[p][v] != head_i[p][v] ||
+          request_bad[p][v] |= req_valid[p][v] != (head_i[p][v] && ranked_q) ||
               (req_valid[p][v] && (req_vc[p][v] != cld_vc_t'(v) || req_port[p][v] != route.escape));
         end else if (req_valid[p][v]) begin
           request_bad[p][v] |= req_vc[p][v] == cld_vc_t'(v) ?
@@ -290,6 +325,7 @@ module cld_route_formal
 `endif
 `ifdef CHECK_REQUEST
       assert (request_bad == '0);
+      assert (!rank_bad);
 `endif
     end
   end
@@ -305,6 +341,9 @@ module cld_route_formal
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) request_bad == '0)
   else $error("cld_route_formal: request outside the ports the head's route permits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rank_bad)
+  else $error("cld_route_formal: port ranking differs from last cycle's credit counts");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !table_bad)
   else $error("cld_route_formal: table entry differs from the last write");

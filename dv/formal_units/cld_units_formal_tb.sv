@@ -23,6 +23,8 @@ module cld_units_formal_tb;
   cld_port_t                                      iu_alloc_port;
   cld_vc_t                                        iu_alloc_vc;
   logic         [NumVcs-1:0]                      iu_wait;
+  logic                                           iu_report_enable;
+  logic         [NumPorts-1:0]                    iu_region_port;
 
   // Switch choices
   logic         [NumPorts-1:0][NumVcs-1:0]        sw_req;
@@ -52,6 +54,7 @@ module cld_units_formal_tb;
   logic         [NumPorts-1:0]                    va_send_tail;
   logic         [NumPorts-1:0]                    va_return;
   cld_vc_t      [NumPorts-1:0]                    va_return_vc;
+  logic         [NumPorts-1:0][NumClasses-1:0]    va_report;
 
   // Route unit choices
   cld_node_t                                      rt_node;
@@ -70,7 +73,7 @@ module cld_units_formal_tb;
   logic         [NumPorts-1:0][NumVcs-1:0]        rt_head;
   cld_route_t   [NumPorts-1:0][NumVcs-1:0]        rt_head_route;
   logic         [NumPorts-1:0][NumVcs-1:0][PatienceWidth-1:0] rt_wait_count;
-  logic         [NumPorts-1:0][NumVcs-1:0]        rt_grantable;
+  logic         [NumPorts-1:0][NumVcs-1:0]        rt_ready;
   logic         [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] rt_credit;
 
   // Activity counts
@@ -79,6 +82,7 @@ module cld_units_formal_tb;
   int unsigned switched;
   int unsigned granted;
   int unsigned requests;
+  int unsigned reports;
 
   cld_input_unit_formal u_input (
       .clk_i(clk),
@@ -89,6 +93,8 @@ module cld_units_formal_tb;
       .send_route_i(iu_send_route),
       .send_payload_i(iu_send_payload),
       .mark_i(iu_mark),
+      .report_enable_i(iu_report_enable),
+      .region_port_i(iu_region_port),
       .pop_i(iu_pop),
       .pop_vc_i(iu_pop_vc),
       .alloc_i(iu_alloc),
@@ -131,7 +137,8 @@ module cld_units_formal_tb;
       .send_vc_i(va_send_vc),
       .send_tail_i(va_send_tail),
       .return_i(va_return),
-      .return_vc_i(va_return_vc)
+      .return_vc_i(va_return_vc),
+      .report_i(va_report)
   );
 
   cld_route_formal u_route (
@@ -153,7 +160,7 @@ module cld_units_formal_tb;
       .head_i(rt_head),
       .head_route_i(rt_head_route),
       .wait_count_i(rt_wait_count),
-      .out_grantable_i(rt_grantable),
+      .out_ready_i(rt_ready),
       .out_credit_i(rt_credit)
   );
 
@@ -236,6 +243,7 @@ module cld_units_formal_tb;
       va_send_tail[p] = ($urandom_range(3) == 0);
       va_return[p] = ($urandom_range(2) != 0);
       va_return_vc[p] = cld_vc_t'($urandom_range(NumVcs - 1));
+      va_report[p] = NumClasses'($urandom) & NumClasses'($urandom);
     end
   endtask
 
@@ -264,7 +272,7 @@ module cld_units_formal_tb;
         // A waiting head is routable, so its escape port exists
         rt_head_route[p][v] = draw_route(NumPorts - 1);
         rt_wait_count[p][v] = PatienceWidth'($urandom_range(10));
-        rt_grantable[p][v] = ($urandom_range(2) != 0);
+        rt_ready[p][v] = ($urandom_range(2) != 0);
         rt_credit[p][v] = CreditWidth'($urandom_range(VcDepth));
       end
     end
@@ -275,6 +283,7 @@ module cld_units_formal_tb;
     if (rst_n) begin
       tracked_reads += 32'(u_input.track_popped_q);
       unit_pops += 32'(u_input.pop != '0);
+      reports += 32'(u_input.credit.report != '0) + 32'(u_vc_alloc.report != '0);
       for (int o = 0; o < NumPorts; o++) begin
         switched += 32'(u_switch.sent[o]);
       end
@@ -293,6 +302,7 @@ module cld_units_formal_tb;
     switched = 0;
     granted = 0;
     requests = 0;
+    reports = 0;
 
     // Pick the straps and the watched entry
     rt_node = cld_node_t'($urandom_range(8, 55));
@@ -301,6 +311,8 @@ module cld_units_formal_tb;
     rt_watch_node = draw_node();
     rt_watch_table = 3'($urandom_range(4));
     va_ejection = {1'b1, 4'($urandom) & 4'b0110};
+    iu_report_enable = 1'b1;
+    iu_region_port = {1'b0, 4'($urandom) & 4'b1010};
 
     rst_n = 1'b0;
     draw_input();
@@ -326,7 +338,9 @@ module cld_units_formal_tb;
 
     $display("[done] %0d pops, %0d tracked reads, %0d flits switched, %0d VC grants, %0d requests",
              unit_pops, tracked_reads, switched, granted, requests);
-    if (tracked_reads < 500 || switched < 10000 || granted < 1000 || requests < 10000) begin
+    $display("[done] %0d cycles with allocation reports", reports);
+    if (tracked_reads < 500 || switched < 10000 || granted < 1000 || requests < 10000 ||
+        reports < 1000) begin
       $display("FAIL: too little activity");
       $fatal(1);
     end

@@ -23,11 +23,13 @@ module cld_vc_alloc_formal
     input logic    [NUM_PORTS-1:0] send_i,
     input cld_vc_t [NUM_PORTS-1:0] send_vc_i,
     input logic    [NUM_PORTS-1:0] send_tail_i,
-    input logic    [NUM_PORTS-1:0] return_i,
-    input cld_vc_t [NUM_PORTS-1:0] return_vc_i
+    input logic    [NUM_PORTS-1:0]                 return_i,
+    input cld_vc_t [NUM_PORTS-1:0]                 return_vc_i,
+    input logic    [NUM_PORTS-1:0][NumClasses-1:0] report_i
 );
 
   localparam int unsigned LevelWidth = CreditWidth;
+  localparam int unsigned ClassVcs = 3;
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
 
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  gnt;
@@ -35,6 +37,7 @@ module cld_vc_alloc_formal
   logic        [NUM_PORTS-1:0]                              sent_head;
   cld_credit_t [NUM_PORTS-1:0]                              credit;
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  grantable;
+  logic        [NUM_PORTS-1:0][NumVcs-1:0]                  has_credit;
   logic        [NUM_PORTS-1:0][NumVcs-1:0][CreditWidth-1:0] credit_count;
   logic                                                     idle;
 
@@ -44,11 +47,18 @@ module cld_vc_alloc_formal
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  open_q;
   logic        [NUM_PORTS-1:0][NumVcs-1:0][ LevelWidth-1:0] down_level_q;
 
+  // Adaptive VCs to routers, and their heads sent and not yet reported
+  logic        [NUM_PORTS-1:0][NumVcs-1:0]                  tracked;
+  logic        [NUM_PORTS-1:0][NumVcs-1:0][            1:0] unreported_q;
+  logic        [NUM_PORTS-1:0][NumVcs-1:0]                  report;
+  logic        [NUM_PORTS-1:0][NumClasses-1:0]              credit_report;
+
   // Allocator state read by the invariants
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  view_busy;
   logic        [NUM_PORTS-1:0][NumVcs-1:0][CreditWidth-1:0] view_credit;
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  view_allocated;
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  view_charge;
+  logic        [NUM_PORTS-1:0][NumVcs-1:0]                  view_unreported;
 
   // Checks
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  grant_twice;
@@ -56,12 +66,15 @@ module cld_vc_alloc_formal
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  hold_bad;
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  credit_bad;
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  kind_bad;
+  logic        [NUM_PORTS-1:0][NumVcs-1:0]                  reuse_early;
+  logic        [NUM_PORTS-1:0][NumVcs-1:0]                  report_bad;
   logic                                                     idle_bad;
 
   assign view_busy      = u_alloc.busy_q;
   assign view_credit    = u_alloc.credit_q;
   assign view_allocated = u_alloc.allocated;
   assign view_charge    = u_alloc.charge;
+  assign view_unreported = u_alloc.unreported_q;
 
   // Tell whether input VC v may be given output VC w
   // Escape and express heads keep their own VC, and adaptive heads take the adaptive or the
@@ -115,6 +128,37 @@ module cld_vc_alloc_formal
       credit[o].vc = return_vc_i[o];
       credit[o].valid = return_i[o] && return_vc_i[o] < cld_vc_t'(NumVcs) &&
           down_level_q[o][return_vc_i[o]] != '0;
+      credit[o].report = credit_report[o];
+    end
+  end
+
+  // Report allocations as a downstream router would
+  // A router reports a head only while one sent on the VC is unreported, and at the latest
+  // with the credit of its packet's tail, which empties the VC once the tail has been sent.
+  // Reports from an ejection port are free, because the allocator must ignore them.
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int unsigned w;
+        logic        last;
+        w = c * ClassVcs + 1;
+        last = !open_q[o][w] && down_level_q[o][w] == LevelWidth'(1) && return_i[o] &&
+            return_vc_i[o] == cld_vc_t'(w);
+        if (ejection_i[o]) begin
+          credit_report[o][c] = report_i[o][c];
+        end else begin
+          credit_report[o][c] = unreported_q[o][w] != '0 && (report_i[o][c] || last);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        tracked[o][w] = (w == int'(VcReqAdaptive) || w == int'(VcRspAdaptive)) && !ejection_i[o];
+        report[o][w] = tracked[o][w] && credit[o].report[w/ClassVcs];
+      end
     end
   end
 
@@ -136,6 +180,7 @@ module cld_vc_alloc_formal
       .sent_tail_i(sent_tail),
       .credit_i(credit),
       .grantable_o(grantable),
+      .has_credit_o(has_credit),
       .credit_o(credit_count),
       .idle_o(idle)
   );
@@ -158,6 +203,7 @@ module cld_vc_alloc_formal
       held_q       <= '0;
       open_q       <= '0;
       down_level_q <= '0;
+      unreported_q <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int w = 0; w < NumVcs; w++) begin
@@ -170,6 +216,10 @@ module cld_vc_alloc_formal
           end
           down_level_q[o][w] <= down_level_q[o][w] + LevelWidth'(send[o][w]) -
               LevelWidth'(back[o][w]);
+          if (tracked[o][w] && unreported_q[o][w] != '1) begin
+            unreported_q[o][w] <= unreported_q[o][w] + 2'(send[o][w] && sent_head[o]) -
+                2'(report[o][w]);
+          end
         end
       end
     end
@@ -184,6 +234,21 @@ module cld_vc_alloc_formal
         grant_held[o][w] = granted[o][w] && (held_q[o][w] || !grantable[o][w]);
         hold_bad[o][w] = view_busy[o][w] != held_q[o][w] || view_allocated[o][w] != granted[o][w] ||
             (open_q[o][w] && !held_q[o][w]);
+
+        // An adaptive VC to a router is granted into a buffer that is not empty only once every
+        // head sent on it has been reported, so at most one head is ever unreported
+        reuse_early[o][w] = granted[o][w] && tracked[o][w] && down_level_q[o][w] != '0 &&
+            unreported_q[o][w] != '0;
+        report_bad[o][w] = unreported_q[o][w] > 2'd1 ||
+            (tracked[o][w] && view_unreported[o][w] != (unreported_q[o][w] != '0)) ||
+            (unreported_q[o][w] != '0 && down_level_q[o][w] == '0 && !open_q[o][w]) ||
+            (unreported_q[o][w] != '0 && held_q[o][w] && !open_q[o][w]) ||
+            (!tracked[o][w] && unreported_q[o][w] != '0) ||
+            (granted[o][w] && tracked[o][w] && credit_count[o][w] == '0) ||
+            grantable[o][w] != (!held_q[o][w] && (!tracked[o][w] ||
+                                                  down_level_q[o][w] == '0 ||
+                                                  unreported_q[o][w] == '0)) ||
+            has_credit[o][w] != (credit_count[o][w] != '0);
 
         // The count that allocation sees is the buffer depth less the flits downstream
         credit_bad[o][w] = credit_count[o][w] != FullCredit - down_level_q[o][w] ||
@@ -221,6 +286,8 @@ module cld_vc_alloc_formal
       assert (credit_bad == '0);
       assert (kind_bad == '0);
       assert (!idle_bad);
+      assert (reuse_early == '0);
+      assert (report_bad == '0);
     end
   end
 `endif
@@ -241,6 +308,12 @@ module cld_vc_alloc_formal
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) kind_bad == '0)
   else $error("cld_vc_alloc_formal: grant of a VC kind or class the head may not take");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reuse_early == '0)
+  else $error("cld_vc_alloc_formal: adaptive VC granted into a buffer with a head unreported");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_bad == '0)
+  else $error("cld_vc_alloc_formal: unreported heads differ from the allocator state");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !idle_bad)
   else $error("cld_vc_alloc_formal: idle differs from the held VCs and credits");

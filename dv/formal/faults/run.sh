@@ -19,6 +19,7 @@ faults=(
   "dv/formal/faults/lost_flit dv/formal_units/cld_sw_alloc_xbar -"
   "dv/formal/faults/wrong_escape_port dv/formal_units/cld_route arrival"
   "dv/formal/faults/credit_not_decremented dv/formal_units/cld_vc_alloc -"
+  "dv/formal_units/faults/report_ignored dv/formal_units/cld_vc_alloc -"
 )
 
 # Keep only the faults named in FAULTS, when it is set
