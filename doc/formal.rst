@@ -170,6 +170,307 @@ simulation includes the router library of the harness. In the run before,
 with the router packet task still asserting the credit properties, the
 stage took 734 s while two layout runs used other cores.
 
+Router unit lemmas
+------------------
+
+The folder ``dv/formal_units`` proves small lemmas about the four units of
+the router, each on a harness of its own. These are full proofs. Every task
+is a k-induction of length 1 with ``smtbmc bitwuzla``, so each property holds
+in every reachable state and not only for a number of steps after reset. Each
+harness asserts, beside its properties, the invariants that make the
+induction close (the vectors marked as invariants below), and those are
+proved too. The router and mesh proofs do not yet take these lemmas as
+assumptions.
+
+Each harness turns free inputs into the legal traffic that the router would
+give the unit, in the same way as the router harness. Reset is asserted in
+the first cycle only. Straps and watched indices are free constants, held by
+an assumption after the first cycle.
+
+.. list-table:: Environment of the unit harnesses
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Harness
+     - Environment
+   * - ``cld_input_unit_formal``
+     - The upstream sender sends within four credits per VC, a head only
+       with no packet open on its VC, and a flit on VC 6 or 7 at any time.
+       Stage 1 pops a VC only with a flit at its front, and only while the
+       VC holds an output VC or sinks, or when its head is allocated or
+       sunk in that cycle. It allocates only a routable head that waits.
+       The report strap and the region ports are free constants.
+   * - ``cld_sw_alloc_xbar_formal``
+     - Every request field, the VC grants and the flit read in stage 2 are
+       free in every cycle.
+   * - ``cld_route_formal``
+     - The node id, the present and region ports, and the watched table
+       entry are free constants. Configuration accesses, arriving flits,
+       lookahead requests, waiting heads, the ready flags and the credit
+       counts are free in every cycle.
+   * - ``cld_vc_alloc_formal``
+     - Requests are free. A flit is sent only on an output VC that is held
+       or granted in that cycle and has a credit, and the first flit after
+       a grant is the head. A credit comes back only for a flit sent
+       earlier. On a router port a report of a class comes only while a
+       head sent on that class's adaptive VC is unreported, and at the
+       latest with the credit of that packet's tail. Reports on ejection
+       ports are free, because the allocator must ignore them.
+
+The input unit harness tracks one flit at a time. A free input marks a flit
+at the link, and the harness counts the flits ahead of it on its VC that
+have not yet been popped. The marked flit must be popped exactly after them
+and read in the next cycle with every field it arrived with. Because the
+solver may mark any flit, this proves that every flit written to a VC is
+read exactly once and in order. The route harness watches one table entry,
+chosen by the solver among the 64 entries of the own table and of the four
+neighbour copies, and follows the configuration writes that reach it.
+
+.. list-table:: Unit properties
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Vector
+     - Task
+     - Property
+   * - ``track_bad``
+     - ``cld_input_unit``
+     - The marked flit is popped after exactly the flits ahead of it on its
+       VC and read in the next cycle unchanged.
+   * - ``front_bad``
+     - ``cld_input_unit``
+     - When the marked flit is at the front of its VC, the front is valid
+       and carries its head, tail and route.
+   * - ``empty_bad``
+     - ``cld_input_unit``
+     - The front of a VC is valid exactly when a flit waits to be popped,
+       so no flit is read from an empty VC.
+   * - ``level_bad``
+     - ``cld_input_unit``
+     - No buffer level and no upstream credit count passes four.
+   * - ``credit_bad``
+     - ``cld_input_unit``
+     - A credit follows every pop in the next cycle on the same VC, and no
+       credit is returned beyond the flits sent.
+   * - ``drop_bad``, ``idle_bad``
+     - ``cld_input_unit``
+     - A flit on VC 6 or 7 is reported and not stored. The unit is idle
+       exactly when every flit sent has been credited.
+   * - ``count_bad``, ``slot_bad``, ``place_bad``
+     - ``cld_input_unit``
+     - Invariants. The level and the input register hold the flits sent
+       and not credited, the slots are one-hot with the write slot ahead by
+       the level, the front register matches its buffer entry, and the
+       marked flit sits in the input register or in the slot of its place.
+   * - ``input_twice``, ``output_twice``
+     - ``cld_sw_alloc_xbar``
+     - At most one flit leaves each input and at most one is switched to
+       each output in a cycle.
+   * - ``pop_stray``
+     - ``cld_sw_alloc_xbar``
+     - A flit leaves only on its request, a speculative or express head
+       only with the VC grant of the same cycle, and never towards a port
+       that does not exist.
+   * - ``sent_bad``
+     - ``cld_sw_alloc_xbar``
+     - The flit reported as sent on each output carries the output VC that
+       its input VC holds or is granted, and the head and tail marks of the
+       front of that VC.
+   * - ``cross_bad``
+     - ``cld_sw_alloc_xbar``
+     - Each output register gives, two cycles after the switch grant, the
+       flit read from the granted input in stage 2, with the output VC of
+       the grant and, on a head, the lookahead route, and gives nothing
+       else.
+   * - ``select_bad``
+     - ``cld_sw_alloc_xbar``
+     - Invariant. The crossbar selects are one-hot per output, name each
+       input at most once, and match the grants of the previous cycle.
+   * - ``in_route_bad``
+     - ``cld_route/arrival``
+     - A head from the tile or a region takes the own table's entry for its
+       destination and class, and a head from a router keeps its route.
+       The route is marked unroutable exactly when the entry is invalid for
+       the class, its escape port is absent or of the wrong kind (an
+       ejection port away from the destination, a router port at it), or
+       its adaptive mask names an absent or region-facing port.
+   * - ``next_route_bad``
+     - ``cld_route/lookahead``
+     - A head leaving for a router gets the next router's entry from that
+       neighbour's copy, marked unroutable when invalid for its class, and
+       a schedule stamp three cycles later. A head for the tile or a region
+       gets no route.
+   * - ``table_bad``
+     - ``cld_route/table``
+     - The watched entry equals the value last written to it over the
+       configuration bus, and the exported valid bit follows the own table.
+   * - ``request_bad``
+     - ``cld_route/request``
+     - Only waiting heads request. Escape and express heads request their
+       own VC on the escape port in every cycle. Adaptive heads request the
+       adaptive VC on a port of the mask (with an empty mask at the
+       destination, the ejection port) or the escape VC on the escape port.
+   * - ``grant_twice``, ``grant_held``
+     - ``cld_vc_alloc``
+     - An output VC is granted to at most one input VC in a cycle, never
+       while it is held, and only while it is grantable.
+   * - ``hold_bad``
+     - ``cld_vc_alloc``
+     - An output VC is held from the grant of its head until its tail is
+       sent, and the allocator marks exactly the VCs it grants.
+   * - ``kind_bad``
+     - ``cld_vc_alloc``
+     - A grant goes only to a requesting input VC, within its class, to its
+       own VC kind, or for an adaptive head to the escape VC.
+   * - ``credit_bad``, ``idle_bad``
+     - ``cld_vc_alloc``
+     - The credit count that allocation sees is four less the flits sent
+       and not credited, so it stays within zero and four. The allocator is
+       idle exactly when no VC is held and every credit is back.
+   * - ``reuse_early``
+     - ``cld_vc_alloc``
+     - An adaptive VC to a router is granted into a buffer that is not
+       empty only when every head sent on it has been reported.
+   * - ``report_bad``
+     - ``cld_vc_alloc``
+     - At most one head per adaptive VC is unreported, the allocator's
+       unreported bit says whether one is, an adaptive VC to a router is
+       never granted without a credit, and the registered grantable and
+       credit flags match the VC state.
+
+The Verilator run ``cld_units_formal_tb`` drives all four harnesses with
+random inputs for 40,000 cycles and checks every vector with a concurrent
+assertion, together with the units' own assertions. It fails if fewer than
+500 marked flits are read, 10,000 flits switched, 1,000 output VCs granted or
+10,000 requests made.
+
+.. list-table:: Unit proof tasks
+   :header-rows: 1
+   :widths: 34 30 18 18
+
+   * - Task or simulation
+     - Engine and mode
+     - Wall
+     - Processor
+   * - ``formal_units/cld_input_unit``
+     - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 10 s
+     - 7 s
+   * - ``formal_units/cld_sw_alloc_xbar``
+     - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 14 s
+     - 12 s
+   * - ``formal_units/cld_route/arrival``
+     - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 6 s
+     - 4 s
+   * - ``formal_units/cld_route/lookahead``
+     - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 5 s
+     - 3 s
+   * - ``formal_units/cld_route/table``
+     - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 47 s
+     - 36 s
+   * - ``formal_units/cld_route/request``
+     - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 8 s
+     - 7 s
+   * - ``formal_units/cld_vc_alloc``
+     - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 16 s
+     - 19 s
+   * - ``formal_units/sim/cld_units_formal_tb``
+     - Verilator
+     - 85 s
+     - 84 s
+
+These times come from one run of the folder alone
+(``FORMAL_FOLDERS=dv/formal_units``, ``FORMAL_JOBS=1``) while layout,
+synthesis and other proof runs used the rest of the machine. The proofs took
+88 s of processor time together and the simulation 84 s, almost all of it
+the Verilator build, so the folder took 172 s as a whole. That is above the
+aim of 90 s for the folder. The table task is the largest proof, because the
+watched entry is read at a free index of all five tables. With ``smtbmc
+yices`` and ``smtbmc boolector`` the same task had not finished after 100 s,
+and with ``abc pdr`` not after 120 s. The input unit task took 33 s with
+yices, and ``abc pdr`` had not proved it after ten minutes. The route proof
+is split into four tasks by property, because the whole route harness in
+one task took 42 s with bitwuzla and 73 s with yices.
+
+Planted faults of the unit lemmas
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit proof was run once against a deliberate test bug on a copy of the
+sources, with ``FAULT_FOLDER=dv/formal_units dv/formal/faults/run.sh`` (see
+Planted faults under One router). An induction proof that fails to close
+is counted as caught only when its counterexample breaks a property, and
+every such result was checked by a bounded run of the same harness on the
+faulty copy (``mode bmc``, depth 8), which gives a trace from reset.
+
+.. list-table:: Planted faults of the unit lemmas
+   :header-rows: 1
+   :widths: 22 34 14 30
+
+   * - Patch
+     - Fault
+     - Task
+     - Result
+   * - ``dv/formal_units/faults/flit_lost``
+     - ``cld_input_unit`` lowers the level of a VC on a read even when a
+       flit arrives in the same cycle, so the arriving flit is lost.
+     - ``cld_input_unit``
+     - Caught. The induction breaks ``count_bad``. The bounded run fails at
+       step 4 on ``count_bad`` and ``slot_bad``, and without the invariants
+       on ``idle_bad`` in the same step.
+   * - ``dv/formal/faults/lost_flit``
+     - ``cld_sw_alloc_xbar`` pops a flit that won its input but lost the
+       output port.
+     - ``cld_sw_alloc_xbar``
+     - Caught. The induction breaks ``pop_stray``, and the bounded run fails
+       at step 1 on ``sent_bad``.
+   * - ``dv/formal/faults/wrong_escape_port``
+     - ``cld_route`` gives a head from the tile or a region the escape port
+       of the other class.
+     - ``cld_route/arrival``
+     - Caught. The induction and the bounded run (step 2) break
+       ``in_route_bad``.
+   * - ``dv/formal/faults/credit_not_decremented``
+     - ``cld_vc_alloc`` keeps the credit count when a flit is sent.
+     - ``cld_vc_alloc``
+     - Caught. The induction and the bounded run (step 3) break
+       ``credit_bad``.
+   * - ``dv/formal_units/faults/report_ignored``
+     - ``cld_vc_alloc`` does not mark a head sent on an adaptive VC as
+       unreported, so the VC is granted again while the report is
+       outstanding.
+     - ``cld_vc_alloc``
+     - Caught. The induction breaks ``report_bad``. The bounded run fails at
+       step 2 on ``report_bad``, and without that invariant on
+       ``reuse_early`` in the same step.
+
+The other route tasks (``lookahead``, ``table`` and ``request``) passed
+against ``wrong_escape_port``, as expected, because the fault is in the
+route of arriving heads only.
+
+
+Not covered by the unit lemmas
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The router and mesh proofs do not take the lemmas as assumptions, so
+  their depth is unchanged.
+- The order in which the arbiters grant (priority, age, express before
+  best-effort) is not proved, only which requests may be granted.
+- Port selection is checked for permission only. Which permitted port it
+  picks by credits and preference, and the patience timing, are not checked.
+- The schedule stamp of heads from the tile or a region is not checked.
+- The report link rule that the VC allocator harness and the router harness
+  assume is proved for the sending input unit on its own (``report_bad`` of
+  ``cld_input_unit``), not across a link between two routers. The mesh
+  proof covers such links to depth 6 only.
+- The table lemma follows writes. Table reads over the configuration bus
+  are not checked.
+
 One router
 ----------
 
@@ -400,6 +701,15 @@ as a whole before the changes and 317 s after them. In the later run, step
 heavier load the same ``packet`` task took 195 s of processor time, so the
 figures vary by about a third with the load.
 
+With allocation reports and adaptive VC reuse in the router, and the report
+link rule and packet limit in the harness, both tasks and the harness
+simulation pass. In one run of the router folder alone
+(``FORMAL_FOLDERS=dv/formal``, ``FORMAL_JOBS=1``) on a machine loaded to
+about twice its cores, ``credit`` took 292 s of processor time (669 s wall),
+``packet`` 245 s (578 s wall) and the simulation 107 s. These are not
+comparable with the table above, which was measured under lighter load,
+but ``credit`` has grown by more than the load explains.
+
 The credit proof is inductive with these invariants, which the ``credit``
 task asserts and the ``packet`` task assumes:
 
@@ -542,14 +852,17 @@ Each task was run once against deliberate test bugs, each applied to a copy
 of the sources by ``dv/formal/faults/run.sh``, which you run by hand. The
 patches in ``dv/formal/faults`` are these planted faults. They are never
 applied to the design, and the script is not part of ``make formal``. It
-runs every row of its list, or only the faults named in ``FAULTS``, and
-exits non-zero when a fault is not caught. A fault counts as caught when the
+runs every row of its list, or only the faults named in ``FAULTS``, or only
+the proofs of one folder named in ``FAULT_FOLDER`` (for example
+``dv/formal_units``), and exits non-zero when a fault is not caught. A fault counts as caught when the
 task ends in FAIL, or in an undecided induction with a counterexample to the
 induction step.
 
-The results below were taken on the current router, with the front
-register of stage 1 and the tables tied off, and with the tasks as they
-are described above.
+The results below were taken on the router before adaptive VC reuse, with
+the front register of stage 1 and the tables tied off. They have not been
+run again on the router with allocation reports, and the patch
+``credit_not_decremented`` has since been moved to the new credit update of
+``cld_vc_alloc`` (the same one-line fault).
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -625,6 +938,10 @@ Not covered
   ``packet`` and is found by ``credit`` alone.
 - The arbitration bound covers escape and express heads. An adaptive head
   may change its requested port every cycle and has no bound.
+- The allocation reports that reach the router are shaped by the link rule
+  of the harness (see Assumptions). The reports that the router returns on
+  its own credits are checked by the router's assertions in simulation and
+  by the input unit lemma, not by this harness.
 - The tables are constant during traffic. Writes over the configuration
   bus, and a rewrite between drained periods, are exercised only by the
   harness simulation and the router testbench.
@@ -758,6 +1075,14 @@ Results
    * - ``cld_mesh.sby``
      - ``bmc``, depth 6, ``abc bmc3``
      - All properties hold for 6 steps from reset, with either table set
+
+With allocation reports and adaptive VC reuse in the routers, the sinks
+sending no reports and the patience at its reset value of eight, the proof
+and the harness simulation pass. In one run of the mesh folder alone
+(``FORMAL_FOLDERS=dv/formal_mesh``, ``FORMAL_JOBS=1``) on a machine loaded to
+about twice its cores, the proof took 588 s of processor time (1053 s wall)
+and the simulation 170 s. The reports between routers come from the routers
+themselves, so the mesh proof needs no new assumption for them.
 
 The proof script reads the sources, presets the tables, starts the
 unreset registers at zero and runs one ``opt`` loop. ``read_slang`` already
@@ -1124,9 +1449,11 @@ SymbiYosys ends with ERROR rather than FAIL. Either status fails ``make
 formal``, and the script counts a reported failed assertion as caught. It
 names the assertion by its source line.
 
-The mesh rows come from runs with the current proof script and harness,
-after ``credit_kept.patch`` was moved to the delayed credit charge of
-``cld_vc_alloc``, where the counter is now decremented. The interface rows
+The mesh rows come from runs with the proof script and harness before
+adaptive VC reuse, after ``credit_kept.patch`` was moved to the delayed
+credit charge of ``cld_vc_alloc``, where the counter is now decremented.
+With reuse the same fault sits in the next-state credit count, where the
+patch now places it, and the mesh rows have not been run again. The interface rows
 come from a run of all five interface patches after ``slot_outside`` was
 added to the stream receiver harness.
 
