@@ -163,7 +163,10 @@ or a simulation without ``PASS`` at its end.
      - 8 s
 
 These times come from one ``.ci/run`` on two otherwise idle cores
-(``taskset -c 0,1``), in which ``make formal`` took 477 s as a whole. The
+(``taskset -c 0,1``), in which ``make formal`` took 477 s as a whole. That
+run was made before adaptive VC reuse and before the unit lemmas, and
+``.ci/run`` has not been run since. The router, mesh and unit sections give
+the times measured after those changes. The
 runner starts the mesh proof first, because it is the longest job. The
 processor time of a simulation includes its build, and that of the mesh
 simulation includes the router library of the harness. In the run before,
