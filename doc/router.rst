@@ -97,8 +97,9 @@ Ports
 
 Port numbers are those of ``cld_pkg``: 0 north, 1 east, 2 south, 3 west and
 4 local. Inputs on an absent port are ignored. A flit there is dropped, gets no
-credit and raises no error, so the value on such a port does not matter (the
-mesh ties it to zero). No flit or credit is ever sent on an absent port.
+credit and raises no error, and credits and allocation reports there are
+ignored, so the value on such a port does not matter (the mesh ties it to
+zero). No flit or credit is ever sent on an absent port.
 
 Links and credits
 -----------------
@@ -472,16 +473,16 @@ follows:
      - Free. The VC is held from the head being granted to the tail being
        sent, and credits keep the next packet out of a full buffer.
    * - Adaptive, router-to-router link
-     - Free, and either all four credits are back or every head sent on the
-       VC has been reported by the downstream router
+     - Free with a credit, and either all four credits are back or every head
+       sent on the VC has been reported by the downstream router
    * - Adaptive, local or access-point link
      - Free
 
 An adaptive VC on a router link can thus be granted to the next packet while
 the downstream buffer still holds flits of the previous one, as long as that
-packet's head has been allocated onward there. VC allocation grants such a
-VC only when it also has a credit. Ejection links need neither condition,
-because their receivers consume every packet without routing it further.
+packet's head has been allocated onward there. Ejection links need neither
+condition, because their receivers consume every packet without routing it
+further.
 
 Allocation reports
 ~~~~~~~~~~~~~~~~~~
