@@ -246,8 +246,8 @@ module cld_vc_alloc_formal
             (!tracked[o][w] && unreported_q[o][w] != '0) ||
             (granted[o][w] && tracked[o][w] && credit_count[o][w] == '0) ||
             grantable[o][w] != (!held_q[o][w] && (!tracked[o][w] ||
-                                                  down_level_q[o][w] == '0 ||
-                                                  unreported_q[o][w] == '0)) ||
+                (credit_count[o][w] != '0 &&
+                 (down_level_q[o][w] == '0 || unreported_q[o][w] == '0)))) ||
             has_credit[o][w] != (credit_count[o][w] != '0);
 
         // The count that allocation sees is the buffer depth less the flits downstream
