@@ -198,7 +198,8 @@ an assumption after the first cycle.
      - Environment
    * - ``cld_input_unit_formal``
      - The upstream sender sends within four credits per VC, a head only
-       with no packet open on its VC, and a flit on VC 6 or 7 at any time.
+       with no packet open on its VC, at most five flits per packet, and a
+       flit on VC 6 or 7 at any time.
        Stage 1 pops a VC only with a flit at its front, and only while the
        VC holds an output VC or sinks, or when its head is allocated or
        sunk in that cycle. It allocates only a routable head that waits.
@@ -210,7 +211,8 @@ an assumption after the first cycle.
      - The node id, the present and region ports, and the watched table
        entry are free constants. Configuration accesses, arriving flits,
        lookahead requests, waiting heads, the ready flags and the credit
-       counts are free in every cycle.
+       counts are free in every cycle, except that no head waits in the
+       first cycle after reset, when every input VC is still empty.
    * - ``cld_vc_alloc_formal``
      - Requests are free. A flit is sent only on an output VC that is held
        or granted in that cycle and has a credit, and the first flit after
@@ -265,6 +267,13 @@ neighbour copies, and follows the configuration writes that reach it.
        and not credited, the slots are one-hot with the write slot ahead by
        the level, the front register matches its buffer entry, and the
        marked flit sits in the input register or in the slot of its place.
+   * - ``report_bad``
+     - ``cld_input_unit``
+     - With the report strap set, every packet on an adaptive VC is
+       reported exactly once, at the latest with the credit of its tail.
+       With it clear, nothing is reported. As an invariant, whether the
+       packet on the VC has been reported follows from its VC state, and a
+       VC whose tail is being read has closed.
    * - ``input_twice``, ``output_twice``
      - ``cld_sw_alloc_xbar``
      - At most one flit leaves each input and at most one is switched to
@@ -313,6 +322,10 @@ neighbour copies, and follows the configuration writes that reach it.
        own VC on the escape port in every cycle. Adaptive heads request the
        adaptive VC on a port of the mask (with an empty mask at the
        destination, the ejection port) or the escape VC on the escape port.
+   * - ``rank_bad``
+     - ``cld_route/request``
+     - Invariant. The registered port ranking is the one of the previous
+       cycle's credit counts, so the selection always finds one best port.
    * - ``grant_twice``, ``grant_held``
      - ``cld_vc_alloc``
      - An output VC is granted to at most one input VC in a cycle, never
