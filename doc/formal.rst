@@ -420,9 +420,12 @@ Planted faults of the unit lemmas
 Each unit proof was run once against a deliberate test bug on a copy of the
 sources, with ``FAULT_FOLDER=dv/formal_units dv/formal/faults/run.sh`` (see
 Planted faults under One router). An induction proof that fails to close
-is counted as caught only when its counterexample breaks a property, and
-every such result was checked by a bounded run of the same harness on the
-faulty copy (``mode bmc``, depth 8), which gives a trace from reset.
+is counted as caught when its counterexample breaks a property or an
+invariant. Because such a counterexample need not start from reset, every
+result was also checked by hand with a bounded run of the same task on the
+faulty copy (its ``.sby`` file with ``mode bmc`` and ``depth 8``), which
+gives a trace from reset. The bounded run names the first step that fails
+and every assertion that fails in it.
 
 .. list-table:: Planted faults of the unit lemmas
    :header-rows: 1
