@@ -370,43 +370,45 @@ assertion, together with the units' own assertions. It fails if fewer than
      - Processor
    * - ``formal_units/cld_input_unit``
      - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 9 s
      - 10 s
-     - 7 s
    * - ``formal_units/cld_sw_alloc_xbar``
      - ``smtbmc bitwuzla``, k-induction, k = 1
      - 14 s
-     - 12 s
+     - 15 s
    * - ``formal_units/cld_route/arrival``
      - ``smtbmc bitwuzla``, k-induction, k = 1
-     - 6 s
-     - 4 s
+     - 5 s
+     - 5 s
    * - ``formal_units/cld_route/lookahead``
      - ``smtbmc bitwuzla``, k-induction, k = 1
      - 5 s
-     - 3 s
+     - 5 s
    * - ``formal_units/cld_route/table``
      - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 46 s
      - 47 s
-     - 36 s
    * - ``formal_units/cld_route/request``
      - ``smtbmc bitwuzla``, k-induction, k = 1
      - 8 s
-     - 7 s
+     - 8 s
    * - ``formal_units/cld_vc_alloc``
      - ``smtbmc bitwuzla``, k-induction, k = 1
-     - 16 s
-     - 19 s
+     - 23 s
+     - 24 s
    * - ``formal_units/sim/cld_units_formal_tb``
      - Verilator
-     - 85 s
-     - 84 s
+     - 102 s
+     - 99 s
 
 These times come from one run of the folder alone
 (``FORMAL_FOLDERS=dv/formal_units``, ``FORMAL_JOBS=1``) while layout,
 synthesis and other proof runs used the rest of the machine. The proofs took
-88 s of processor time together and the simulation 84 s, almost all of it
-the Verilator build, so the folder took 172 s as a whole. That is above the
-aim of 90 s for the folder. The table task is the largest proof, because the
+114 s of processor time together and the simulation 99 s, almost all of it
+the Verilator build, so the folder took 213 s as a whole. In a run before
+the last change to the allocator's grantable flag, under lighter load, the
+proofs took 88 s and the simulation 84 s. Either way the folder is above the
+aim of 90 s. The table task is the largest proof, because the
 watched entry is read at a free index of all five tables. With ``smtbmc
 yices`` and ``smtbmc boolector`` the same task had not finished after 100 s,
 and with ``abc pdr`` not after 120 s. The input unit task took 33 s with
@@ -724,10 +726,12 @@ With allocation reports and adaptive VC reuse in the router, and the report
 link rule and packet limit in the harness, both tasks and the harness
 simulation pass. In one run of the router folder alone
 (``FORMAL_FOLDERS=dv/formal``, ``FORMAL_JOBS=1``) on a machine loaded to
-about twice its cores, ``credit`` took 292 s of processor time (669 s wall),
-``packet`` 245 s (578 s wall) and the simulation 107 s. These are not
-comparable with the table above, which was measured under lighter load,
-but ``credit`` has grown by more than the load explains.
+about twice its cores, ``credit`` took 253 s of processor time (297 s wall),
+``packet`` 362 s (532 s wall) and the simulation 121 s. In the run before,
+with the credit not yet folded into the registered grantable flag, they
+took 292 s, 245 s and 107 s. These are not comparable with the table above,
+which was measured under lighter load, but both tasks have grown by more
+than the load explains.
 
 The credit proof is inductive with these invariants, which the ``credit``
 task asserts and the ``packet`` task assumes:
@@ -1099,8 +1103,9 @@ With allocation reports and adaptive VC reuse in the routers, the sinks
 sending no reports and the patience at its reset value of eight, the proof
 and the harness simulation pass. In one run of the mesh folder alone
 (``FORMAL_FOLDERS=dv/formal_mesh``, ``FORMAL_JOBS=1``) on a machine loaded to
-about twice its cores, the proof took 588 s of processor time (1053 s wall)
-and the simulation 170 s. The reports between routers come from the routers
+about twice its cores, the proof took 663 s of processor time (734 s wall)
+and the simulation 203 s. In the run before, with the credit not yet folded
+into the registered grantable flag, they took 588 s and 170 s. The reports between routers come from the routers
 themselves, so the mesh proof needs no new assumption for them.
 
 The proof script reads the sources, presets the tables, starts the

@@ -224,8 +224,10 @@ module cld_router_formal
       up_flits_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (in_flit[p].valid && in_flit[p].vc < cld_vc_t'(NumVcs)) begin
-          up_flits_q[p][in_flit[p].vc] <= in_flit[p].tail ? 3'd0 : up_flits_q[p][in_flit[p].vc] + 1'b1;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (in_flit[p].valid && in_flit[p].vc == cld_vc_t'(v)) begin
+            up_flits_q[p][v] <= in_flit[p].tail ? 3'd0 : up_flits_q[p][v] + 1'b1;
+          end
         end
       end
     end

@@ -95,8 +95,12 @@ module cld_vc_alloc_formal
       for (int v = 0; v < NumVcs; v++) begin
         if (gnt[p][v]) begin
           if (int'(req_port_i[p][v]) < NUM_PORTS && req_vc_i[p][v] < cld_vc_t'(NumVcs)) begin
-            grant_twice[req_port_i[p][v]][req_vc_i[p][v]] |= granted[req_port_i[p][v]][req_vc_i[p][v]];
-            granted[req_port_i[p][v]][req_vc_i[p][v]] = 1'b1;
+            cld_port_t o;
+            cld_vc_t   w;
+            o = req_port_i[p][v];
+            w = req_vc_i[p][v];
+            grant_twice[o][w] |= granted[o][w];
+            granted[o][w] = 1'b1;
           end
           kind_bad[p][v] = !req_valid_i[p][v] || int'(req_port_i[p][v]) >= NUM_PORTS ||
               !kind_fits(v, req_vc_i[p][v]);
@@ -253,7 +257,8 @@ module cld_vc_alloc_formal
         // The count that allocation sees is the buffer depth less the flits downstream
         credit_bad[o][w] = credit_count[o][w] != FullCredit - down_level_q[o][w] ||
             down_level_q[o][w] > LevelWidth'(VcDepth) || view_credit[o][w] > FullCredit ||
-            view_credit[o][w] != FullCredit - down_level_q[o][w] + CreditWidth'(view_charge[o][w]) ||
+            view_credit[o][w] != FullCredit - down_level_q[o][w] +
+                CreditWidth'(view_charge[o][w]) ||
             (view_charge[o][w] && down_level_q[o][w] == '0);
       end
     end
