@@ -93,7 +93,7 @@ These targets run outside CI:
 
 | Target | What it runs |
 | --- | --- |
-| `make model` | the Murphi models of the ordering and reservation protocol (rumur) |
+| `make model` | the Murphi models of the ordering and reservation protocol and of the adaptive VC reuse rule (rumur) |
 | `make measure` | the long 8x8 measurements listed in `dv/*/measure.txt` |
 | `make synth` | `make tops`, then every block of both builds at full size, each timed at the slow corner (`SYNTH_DESIGN=name` takes one) |
 | `make tops` | checks that the two build tops hold nothing but blocks, wires and constants |
