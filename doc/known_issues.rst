@@ -125,6 +125,20 @@ Features not yet built
   checked only in the Verilator run of the same harness. Depth 8 of the free
   task, and depth 30 of a delivery setting even with two sources, did not
   finish, because each step costs four to thirty times the one before it.
+- The router unit lemmas (``dv/formal_units``) are not yet used as
+  assumptions in the router or mesh proof, so those stay bounded at depth 6.
+- The unit lemma folder takes 170 s to 213 s of processor time (88 s to
+  114 s of proofs, the rest the Verilator build of its simulation), above
+  the 90 s aimed at for it.
+- After adaptive VC reuse the router proofs took 253 s (credit) and 362 s
+  (packet) of processor time and the mesh proof 663 s, on a machine loaded
+  to twice its cores, against 107 s, 135 s and 416 s before reuse, so
+  they come closer to the 1,200 s task time-out under load.
+- The adaptive VC reuse model (:doc:`router_model`) is complete for the
+  shipped rule only with two of its four routers sending. With all four
+  sending, reuse after the tail with the credit condition is searched only to
+  a bound of 20 steps, and the shipped rule is not run, because neither
+  finishes in five minutes.
 - The reorder buffer read checks are bounded, at depth 11 for reads of one ID
   and at depth 8 for reads of two IDs. Depth 11 just reaches two network
   chunks of one ID that answer in reverse order. The write checks have a full

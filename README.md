@@ -261,7 +261,17 @@ depth 11 for one ID, which reaches two chunks of one ID answering in reverse
 order, and to depth 8 for two IDs. Placement inside the window is proved by
 induction on the stream receiver at two flows and four slots, and per-flow
 order, slot reservation by window credits and no loss by refusal are proved
-bounded at depth 11. The
+bounded at depth 11.
+The four router units have small lemmas of their own, each proved in full
+by k-induction in `dv/formal_units`: every flit written to an input VC is
+read exactly once and in order and every adaptive packet is reported once,
+no later than its tail's credit; the switch moves at most one flit per input
+and output on the VC its input holds; the route unit follows the loaded
+table and marks every unroutable entry; and the VC allocator keeps one
+holder per output VC, credits within zero and four, and grants an adaptive
+VC to a router into a non-empty buffer only when every head sent on it has
+been reported. The lemmas are not yet assumed by the router and mesh
+proofs. The
 bounded router task assumes the credit properties that the induction proves,
 and a dropped-flit check finds a flit lost between buffer and crossbar
 within the depth. Each harness also runs in Verilator with the properties as
