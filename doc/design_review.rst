@@ -541,6 +541,7 @@ and the specification and no RTL.
        allocation). VC allocation itself requires the credit for an adaptive
        VC on a router link, not only port selection, and ``cld_vc_alloc``
        asserts that such a VC is never granted without one.
-     - The new assertion in every router and mesh test, and the message
-       model of the rule (``make model``), which must grant adaptive VCs only
-       with a credit
+     - The new assertion in every router and mesh test, and the model of
+       the rule (``make model``), which grants adaptive VCs only with a
+       credit (``reuse``) and deadlocks without the condition
+       (``reuse_tail``, ``reuse_long``)

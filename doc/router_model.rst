@@ -6,7 +6,7 @@ all its credits are back. It is grantable when it is free and either every
 credit has returned or every head sent on it has been allocated its next
 output at the downstream router. The downstream router reports each such
 allocation beside the credit. This rule is checked with the Murphi model
-``dv/murphi/cld_reuse.m`` under Rumur, outside CI, together with two variants
+``dv/murphi/cld_reuse.m`` under Rumur, outside CI, together with variants
 that show why the rule and the packet length limit are needed.
 
 The model
@@ -124,6 +124,11 @@ the model with every length up to that one.
 Results
 -------
 
+The figures are from one run of ``make model`` with the verifier on two
+threads of a shared machine. The two threads search in their own order, so
+the number of states a deadlock run explores before it stops changes from
+run to run, while the trace stays as short.
+
 .. list-table::
    :header-rows: 1
 
@@ -132,82 +137,84 @@ Results
      - Time
      - Result
    * - ``reuse``
-     - 72,145
-     - 4 s
+     - 61,522
+     - 2 s
      - no error
    * - ``reuse_tail``
-     - 304,621 to 862,777
-     - 10 to 41 s
+     - 274,204
+     - 10 s
      - deadlock after 16 steps
    * - ``reuse_long``
-     - 18,613 to 29,578
+     - 34,571
      - 1 s
      - deadlock after 20 steps
-   * - shipped rule, all four routers send, lengths 1 to 3, bounded at 20
-       steps
-     - 2,440,000 when stopped
-     - 131 s
-     - not finished
-   * - shipped rule, all four routers send, lengths fixed at 3
-     - 4,840,000 when stopped
-     - 295 s
-     - not finished
+   * - ``reuse_long_credit``
+     - 56,697
+     - 2 s
+     - no error
+   * - ``reuse_tail_credit``, bounded at 20 steps
+     - 849,704
+     - 39 s
+     - no error within the bound
 
-The first three rows are from two runs of ``make model``, with the verifier
-on two threads of a shared machine. The two threads search in their own
-order, so the number of states a deadlock run explores before it stops
-changes from run to run, while the trace stays as short. The last two runs were made by hand with the
-same verifier options and stopped, because they do not finish in five
-minutes. Neither had found an error when it was stopped, which is not a
-result. The shipped rule is therefore checked completely only with two
-senders.
+Three runs were made by hand with the same options and do not finish in five
+minutes. Reuse after the tail with the credit condition and all four routers
+sending passed a bound of 26 steps (2,360,103 states, 327 s), which is not a
+complete search. The shipped rule with all four routers sending, with
+lengths 1 to 3 bounded at 20 steps and with lengths fixed at 3, was stopped
+after 131 s and 295 s without an error, which is not a result. The shipped
+rule is therefore checked completely only with two senders.
 
 Counterexamples
 ---------------
 
+Both deadlocks need a grant without a credit, which the router never makes.
+
 Reuse after the tail deadlocks with four two-flit packets, one from each
 router, each addressed three hops on. Each router grants its local head the
-adaptive VC of its own link and sends the tail, which fills the buffer. The router downstream then grants
-that head the adaptive VC of the next link, which is free because that
-link's own tail has been sent, although the link has no credit. Once this
-has happened at all four routers, every buffer holds one packet's head and
-tail, every head is committed to the next link and waits for a credit, and
-that credit returns only when the next head leaves. No head can fall back to
-escape. Under the shipped rule the grant is refused, because the next link
-still has an unreported head, and the heads take escape after the patience.
+adaptive VC of its own link and sends the tail, which fills the buffer. The
+router downstream then grants that head the adaptive VC of the next link,
+which is free because that link's own tail has been sent, although the link
+has no credit. Once this has happened at all four routers, every buffer
+holds one packet's head and tail, every head is committed to the next link
+and waits for a credit, and that credit returns only when the next head
+leaves. No head can fall back to escape.
 
-Note that this ring needs heads that are granted an adaptive VC without a
-current credit. If allocation required a credit, each head would need the
-buffer space that the previous tail has just taken, and the ring could not
-form. The model does not check that form of the rule.
+Packets of depth + 2 flits deadlock the reuse rule without the credit
+condition with two packets, X from router 0 to router 3 and Y from router 2
+to router 1, each of four flits. The heads of X and Y are granted two empty
+links each, and their bodies follow, so that the buffers of links 0 and 1
+hold X (flits 3 and 4, then 1 and 2) and those of links 2 and 3 hold Y in the
+same way. Router 0 then grants the head of Y the adaptive VC of link 0,
+because the tail of X has been sent on it and the head of X has been
+reported. Router 2 grants the head of X link 2 in the same way. Each packet
+now holds two full buffers and waits for the other's.
 
-Packets of depth + 2 flits deadlock under the shipped rule with two packets,
-X from router 0 to router 3 and Y from router 2 to router 1, each of four
-flits. The heads of X and Y are granted two empty links each, and their
-bodies follow, so that the buffers of links 0 and 1 hold X (flits 3 and 4,
-then 1 and 2) and those of links 2 and 3 hold Y in the same way. Router 0 then
-grants the head of Y the adaptive VC of link 0, because the tail of X has been
-sent on it and the head of X has been reported. Router 2 grants the head of X
-link 2 in the same way. Both grants are made without a credit. Each packet
-now holds two full buffers and waits for the other's, so the limit of
-depth + 1 flits is tight for this rule, and packets must be kept to at most
-depth + 1 flits (five with four-flit buffers).
+With the credit condition neither case forms. A head then enters the next
+buffer only into space that the packet ahead has left, so each head moved on
+before the head behind it was granted, and the grant times cannot close a
+ring. At the size of this model, reuse after the tail is then free of
+deadlock within the searched bound, so the model does not show the ring of
+design review R1 under the router's own grant rule. The mesh testbench
+builds that ring on the RTL (``adaptive_ring`` and its variants).
 
 Decisions
 ---------
 
-The model had to fix these points, and the router specification must state
-them:
+The model had to fix these points, which the router specification states:
 
-- A head that was granted an adaptive VC is committed to it, even when the
-  VC had no credit at the grant. It no longer falls back to escape.
+- An adaptive VC on a router link is granted only with a credit, so a head
+  that was granted an adaptive VC always moves into the next buffer and
+  never falls back afterwards.
 - A head falls back to escape only while no adaptive VC qualifies with a
   credit, once its patience has run out.
 - The report of an allocation never arrives after the credit of the head it
   reports. The check that full credits imply no outstanding report relies
   on it.
-- Packets are at most depth + 1 flits long. The run ``reuse_long`` shows that
-  one more flit deadlocks the shipped rule.
+- Packets are at most depth + 1 flits long. ``reuse_long_credit`` finds no
+  deadlock with depth + 2 flits at two senders, so the model does not show
+  that the limit is tight for the router's rule, only for the rule without
+  the credit condition.
 
 What the model leaves out
 -------------------------
@@ -216,8 +223,9 @@ The model is cut down to finish each run in five minutes, and it leaves out
 the following:
 
 - routes of one and two hops, and more than one packet per router
-- a complete search of the shipped rule with all four routers sending (the
-  runs above did not finish)
+- a complete search of the shipped rule, and of reuse after the tail with
+  the credit condition, with all four routers sending (the runs above did
+  not finish)
 - packets of different lengths in the deadlock runs
 - the VC arbiters' order and the switch allocator (any waiting head can be
   allocated next)
@@ -238,7 +246,7 @@ Running the model
 -----------------
 
 You need the Rumur model checker and a C compiler. ``make model`` runs every
-Murphi model of the project. One variant can be run by hand from the
+Murphi model of the project, in about six minutes. One variant can be run by hand from the
 repository root as follows:
 
 .. code-block:: sh
