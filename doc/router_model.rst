@@ -7,7 +7,7 @@ credit has returned or every head sent on it has been allocated its next
 output at the downstream router. The downstream router reports each such
 allocation beside the credit. This rule is checked with the Murphi model
 ``dv/murphi/cld_reuse.m`` under Rumur, outside CI, together with variants
-that show why the rule and the packet length limit are needed.
+that show what the rule depends on.
 
 The model
 ---------
