@@ -119,7 +119,9 @@ Features that work, each exercised by a test under `make test`:
   table routing, a stage 1 that allocates on a registered front per VC and
   reads the granted flit in stage 2, adaptive
   port selection with a pseudo-random tie preference per input port and
-  fallback to escape, express priority with contending express heads ordered
+  fallback to escape after a programmable patience, reuse of an adaptive VC
+  on a router link before its credits are back once the downstream router
+  has reported the packet ahead allocated, express priority with contending express heads ordered
   by their lateness against the zero-load schedule and sent to the output
   arbiter only with their VC grant, unroutable-entry sinking and dropping of
   flits on VC 6 and 7, both with error reports;
@@ -166,7 +168,7 @@ Measured results against the targets of the requirements:
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
 | RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 98.9% of Verilator line points (2,924 of 2,957), 97.4% of branches (12,160 of 12,483), 83 lines and 182 branches excluded with reasons | `make coverage` |
-| One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape, 0.833 adaptive stream | `make test` (`router/stream_*`) |
+| One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape and adaptive | `make test` (`router/stream_*`) |
 | Contended express output, both express classes from four inputs | an express flit every cycle | 1,000 of 1,000 cycles, 790 to 800 with one class (credit loop) | `make test` (`router/express_saturate*`, `express_rate*`) |
 | Busiest link, uniform traffic, default tables, predicted without fall-back | even share 2.85 (escape) | even split over the balanced masks 3.06 (bound 0.331), escape routes 3.76 (bound 0.266) | C model, printed by every `mesh_default` test |
 
@@ -179,10 +181,11 @@ netlists without wires:
 
 | Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
-| `cld_router`, full size, current RTL | 480 MHz | 218,560 | 31,601 | +425 ps | `make synth-block SYNTH_DESIGN=cld_router` |
+| `cld_router`, full size, RTL before adaptive VC reuse | 480 MHz | 218,560 | 31,601 | +425 ps | `make synth-block SYNTH_DESIGN=cld_router` |
 | `cld_router`, full size, RTL before the stage-1 front register | 480 MHz | 218,158 | 31,684 | +301 ps | `make synth-block SYNTH_DESIGN=cld_router` |
 | `cld_router`, full size, RTL before the stage-1 restructure | 480 MHz | 225,846 | 33,027 | +361 ps | `make synth SYNTH_DESIGN=cld_router` |
-| `cld_syn_router_reduced` (10-bit payload, four table entries), current RTL | 480 MHz | 38,975 | 5,303 | +402 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
+| `cld_syn_router_reduced` (10-bit payload, four table entries), current RTL with adaptive VC reuse | 480 MHz | 39,685 | | +362 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
+| `cld_syn_router_reduced`, RTL before adaptive VC reuse | 480 MHz | 38,975 | 5,303 | +402 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
 | `cld_syn_router_reduced`, RTL before the stage-1 front register | 480 MHz | 38,584 to 38,816 | 5,363 to 5,385 | +254 ps and +372 ps in two runs | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
 | `cld_syn_router_reduced`, RTL before the stage-1 restructure | 480 MHz | 33,805 | | +427 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
 | `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 153,653 | 26,992 | +777 ps network, +433 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
@@ -224,27 +227,34 @@ no negative slack at either corner:
 
 The routed reduced router is the RTL before the stage-1 front register,
 which changes no cycle of the router's behaviour and gains 148 ps in the
-synthesized reduced router. The current RTL has not been laid out at
-reduced size. The full-size router was placed with
+synthesized reduced router. Neither the RTL with the front register nor the
+RTL with adaptive VC reuse has been laid out at reduced size. The full-size
+router was placed with
 `make place SYNTH_DESIGN=cld_router` before the front register (211,411
-cells), and it missed the clock by 12 ps with estimated wires. On the
-current RTL it meets the clock by +24 ps after placement (211,803 cells,
+cells), and it missed the clock by 12 ps with estimated wires. With the front
+register and before adaptive VC reuse it met the clock by +24 ps after
+placement (211,803 cells,
 31,202 um2), on a path from the front valid flag of a VC to a front
 register. Of the interface units only the port multiplexer has finished a
 layout run. The reorder buffer read engine (+13.6 ps) and the target
 response injector (+2.6 ps) meet setup at the slow corner after global
-routing, and their detailed routing was stopped unfinished. The set-ups and the figures of every run are in `doc/implementation.rst`, and
+routing, and their detailed routing was stopped unfinished. The stream
+endpoint's tile side (`cld_ni_stream_tile`, 37,130 cells) meets setup by
++194 ps at the slow corner after global routing, and the initiator's clock
+crossings (`cld_syn_ni_init_cross`, 32,590 cells) by +32.2 ps, and neither
+has finished detailed routing. The set-ups and the figures of every run are in `doc/implementation.rst`, and
 what was not run is in `doc/known_issues.rst`.
 
 `make gate` synthesizes the smallest memory build (one router, one
 initiator, one region wrapper, the configuration block) and the smallest
 stream build (one router, one stream interface, one stream region wrapper
 with one access point, the configuration block) and runs each netlist in
-Icarus from unknown state. On the current RTL both pass. The memory
-netlist (484,439 cells) leaves reset with every checked control output
+Icarus from unknown state. Both pass on the RTL without the reset-stage
+gate and before adaptive VC reuse, which was not run through `make gate`.
+The memory netlist (488,223 cells) leaves reset with every checked control output
 known, writes and reads back one register, and writes and reads one tile
 address through the region port (`make gate-mem`). The stream netlist
-(478,797 cells) does the same register check and carries one frame from a
+(478,792 cells) does the same register check and carries one frame from a
 tile port to an access point and one back (`make gate-stream`).
 
 `make formal` proves by k-induction that one router, with every port, all
