@@ -933,239 +933,281 @@ margin of the monitor differs from that of the scoreboard.
 Open-loop results
 ~~~~~~~~~~~~~~~~~
 
-The sweeps below were run on the default configuration with seed 1 by
-``make measure`` (``mesh_default`` tests ``saturation_openloop_adaptive`` and
-``saturation_openloop_escape``). Latency is in cycles. Above saturation the
-latency covers only the packets that arrived in the window, so it depends on
-the window and shows no more than the trend. The adaptive sweep in this table
-was taken with shortest-path masks and the lowest port on a tie, and the
-shipped tables and rule are measured in the table after it.
+The loads below were run on the router that grants an adaptive VC on a
+router link again once every head sent on it has been reported allocated by
+the downstream router, and in which a head waits out the escape patience
+before it falls back. Each load is one run of the open-loop test on the
+default configuration, listed in ``dv/mesh_default/measure.txt`` and run by
+``make measure``. The adaptive loads are the tests ``openloop_adaptive_*``
+(seed 1) and ``openloop_adaptive_seed2_*`` with ``+patience=8``, and the
+escape-only loads are ``openloop_escape_*`` and ``openloop_escape_seed2_*``.
+Every test sets ``+loads=`` to its one load, so it starts from an empty
+network and draws its traffic from its seed alone. Latency is in cycles.
+Above saturation the latency covers only the packets that arrived in the
+window, so it depends on the window and shows no more than the trend.
 
-.. list-table:: Open-loop sweep, adaptive tables, shortest-path masks and lowest port on a tie
+.. list-table:: Open-loop loads, adaptive tables, patience 8
    :header-rows: 1
 
-   * - Offered
+   * - Seed
+     - Offered
      - Created
      - Accepted
      - Mean latency
      - 99th percentile
      - Backlog, first and second half (flits)
      - Verdict
-   * - 0.05
-     - 0.0502
-     - 0.0501
-     - 26.8
-     - 50
-     - 6, 6
+   * - 1
+     - 0.20
+     - 0.1996
+     - 0.1997
+     - 40.1
+     - 93
+     - 37, 37
      - stable
-   * - 0.10
-     - 0.1009
-     - 0.1009
-     - 29.4
-     - 58
-     - 13, 13
+   * - 1
+     - 0.22
+     - 0.2195
+     - 0.2196
+     - 55.0
+     - 235
+     - 52, 128
      - stable
-   * - 0.15
-     - 0.1495
-     - 0.1495
-     - 33.9
-     - 81
-     - 21, 21
-     - stable
-   * - 0.16
-     - 0.1599
-     - 0.1600
-     - 35.6
-     - 94
-     - 24, 23
-     - stable
-   * - 0.17
-     - 0.1693
-     - 0.1694
-     - 41.2
-     - 156
-     - 45, 29
-     - stable
-   * - 0.18
-     - 0.1799
-     - 0.1800
-     - 54.7
-     - 372
-     - 89, 105
-     - stable
-   * - 0.19
-     - 0.1900
-     - 0.1856
-     - 316
-     - 8,012
-     - 3,326, 5,414
+   * - 1
+     - 0.23
+     - 0.2301
+     - 0.2204
+     - 476.5
+     - 7,989
+     - 4,967, 10,132
      - saturated
-   * - 0.20
-     - 0.2006
-     - 0.1802
-     - 630
-     - 10,427
-     - 8,953, 20,374
-     - saturated
-   * - 0.25
-     - 0.2508
-     - 0.1734
-     - 2,034
-     - 16,179
-     - 43,204, 86,827
-     - saturated
-   * - 0.30
-     - 0.3004
-     - 0.1595
-     - 2,872
-     - 18,215
-     - 77,382, 156,038
-     - saturated
-   * - 0.35
-     - 0.3501
-     - 0.1501
-     - 4,404
-     - 19,700
-     - 112,190, 223,863
-     - saturated
-   * - 0.40
-     - 0.3997
-     - 0.1503
-     - 5,254
-     - 19,875
-     - 136,795, 275,962
-     - saturated
-
-The shipped tables and tie rule were measured by the same test
-(``saturation_openloop_adaptive``). On seed 1 the sweep was stopped after
-0.20 to save time, before the loads past saturation, and the fine loads were
-run by the same test with ``+loads=0.16,0.17,0.18,0.19 +instrument``. On
-seed 2 only the loads around the knee were run, with ``+seed=2
-+loads=0.15,0.17,0.18,0.19,0.20,0.22``. Each load of the second runs draws
-other traffic than the same load in a full sweep.
-
-.. list-table:: Open-loop sweep, balanced tables and pseudo-random tie, seed 1
-   :header-rows: 1
-
-   * - Offered
-     - Created
-     - Accepted
-     - Mean latency
-     - 99th percentile
-     - Backlog, first and second half (flits)
-     - Verdict
-   * - 0.05
-     - 0.0502
-     - 0.0501
-     - 26.9
-     - 49
-     - 6, 6
-     - stable
-   * - 0.10
-     - 0.1009
-     - 0.1009
-     - 29.3
-     - 57
-     - 13, 13
-     - stable
-   * - 0.15
-     - 0.1495
-     - 0.1495
-     - 33.2
-     - 73
-     - 21, 21
-     - stable
-   * - 0.16
-     - 0.1611
-     - 0.1612
-     - 34.5
-     - 83
-     - 24, 24
-     - stable
-   * - 0.17
-     - 0.1704
-     - 0.1703
-     - 36.3
-     - 94
-     - 26, 26
-     - stable
-   * - 0.18
-     - 0.1798
-     - 0.1799
-     - 38.0
-     - 103
-     - 29, 28
-     - stable
-   * - 0.19
-     - 0.1906
-     - 0.1904
-     - 41.7
-     - 138
-     - 33, 41
-     - stable
-   * - 0.20
-     - 0.2006
+   * - 1
+     - 0.24
+     - 0.2392
      - 0.2004
-     - 73.0
-     - 766
-     - 51, 509
+     - 1,106
+     - 10,435
+     - 12,489, 35,147
+     - saturated
+   * - 1
+     - 0.25
+     - 0.2512
+     - 0.2026
+     - 1,589
+     - 13,112
+     - 21,237, 49,125
+     - saturated
+   * - 1
+     - 0.26
+     - 0.2608
+     - 0.1886
+     - 2,066
+     - 14,500
+     - 32,821, 72,061
+     - saturated
+   * - 1
+     - 0.28
+     - 0.2798
+     - 0.1858
+     - 2,418
+     - 15,435
+     - 43,366, 95,880
+     - saturated
+   * - 2
+     - 0.20
+     - 0.2005
+     - 0.2006
+     - 40.0
+     - 94
+     - 37, 37
+     - stable
+   * - 2
+     - 0.22
+     - 0.2208
+     - 0.2213
+     - 54.4
+     - 238
+     - 93, 78
+     - stable
+   * - 2
+     - 0.23
+     - 0.2305
+     - 0.2198
+     - 337.7
+     - 5,612
+     - 2,898, 8,618
+     - saturated
+   * - 2
+     - 0.24
+     - 0.2412
+     - 0.2119
+     - 745.2
+     - 10,768
+     - 10,074, 26,428
+     - saturated
+   * - 2
+     - 0.25
+     - 0.2514
+     - 0.1932
+     - 1,677
+     - 13,053
+     - 23,091, 56,467
+     - saturated
+
+The highest stable load is 0.22 flit/node/cycle on both seeds, against the
+target of 0.28, which this router misses. Every lower load that was run is
+stable. At 0.23 the sources fall 4% short of the created load on both seeds
+and their backlog doubles between the halves of the window. Past the knee
+the accepted load falls, from 0.220 at 0.23 to 0.186 at 0.28 on seed 1, so
+the network does not hold its peak throughput under overload.
+
+.. list-table:: Open-loop loads, escape-only tables, patience 8
+   :header-rows: 1
+
+   * - Seed
+     - Offered
+     - Created
+     - Accepted
+     - Mean latency
+     - 99th percentile
+     - Backlog, first and second half (flits)
+     - Verdict
+   * - 1
+     - 0.15
+     - 0.1508
+     - 0.1509
+     - 48.4
+     - 234
+     - 53, 64
+     - stable
+   * - 1
+     - 0.16
+     - 0.1611
+     - 0.1590
+     - 254.1
+     - 5,009
+     - 1,696, 2,818
+     - backlog grows
+   * - 2
+     - 0.15
+     - 0.1515
+     - 0.1522
+     - 108.2
+     - 1,665
+     - 920, 64
+     - stable
+   * - 2
+     - 0.16
+     - 0.1608
+     - 0.1576
+     - 294.3
+     - 6,104
+     - 2,106, 3,504
      - backlog grows
 
+The escape-only figure is 0.15 on both seeds, as before the change, because
+a head with an empty mask takes escape at once. On seed 2 the load of 0.15
+is stable with a backlog that fell from 920 to 64 flits, after a burst in
+the first half of the window that the 99th percentile of 1,665 cycles shows.
 
-.. list-table:: Open-loop loads, balanced tables and pseudo-random tie, seed 2
+Escape patience
+^^^^^^^^^^^^^^^
+
+The patience was swept on seed 1 at the knee (0.22) and one step above it
+(0.23) with the tests ``openloop_patience_*`` and
+``openloop_knee_patience_*``. The runs with patience 8 are
+``openloop_adaptive_022`` and ``openloop_adaptive_023``. Every run at one
+load draws the same traffic, so the figures differ by the patience alone.
+The fall-back share counts the adaptive packets ejected in the window that
+took an escape VC somewhere. The reuse share counts the adaptive heads on
+router links that took a VC whose credits were not all back. It is one less
+the ratio of the link monitor's adaptive VC holds to its adaptive heads on
+router links, because the monitor closes a hold only when all four credits
+of the VC are back.
+
+.. list-table:: Escape patience, adaptive tables, seed 1
    :header-rows: 1
 
-   * - Offered
-     - Created
-     - Accepted
-     - Mean latency
-     - 99th percentile
-     - Backlog, first and second half (flits)
-     - Verdict
-   * - 0.15
-     - 0.1515
-     - 0.1515
-     - 33.3
-     - 76
-     - 21, 21
-     - stable
-   * - 0.17
-     - 0.1690
-     - 0.1690
-     - 35.6
-     - 90
-     - 25, 26
-     - stable
-   * - 0.18
-     - 0.1779
-     - 0.1777
-     - 37.5
-     - 102
-     - 28, 29
-     - stable
-   * - 0.19
-     - 0.1888
-     - 0.1887
-     - 41.3
-     - 132
-     - 39, 34
-     - stable
-   * - 0.20
-     - 0.1997
-     - 0.2000
-     - 53.5
-     - 310
-     - 139, 61
-     - stable
-   * - 0.22
-     - 0.2206
-     - 0.1923
-     - 902.3
-     - 11,513
-     - 13,446, 29,575
-     - saturated
+   * - Patience
+     - At 0.22, accepted, mean and 99th-percentile latency
+     - At 0.22, fall-back share, reuse share
+     - At 0.23, accepted, backlog first and second half (flits)
+   * - 4
+     - 0.2197, 51.4 and 215 cycles
+     - 39.8%, 24.8%
+     - 0.2202 (95.7%), 2,280 and 8,691, saturated
+   * - 7
+     - 0.2196, 50.2 and 174 cycles
+     - 31.0%, 29.8%
+     - 0.2184 (94.9%), 1,122 and 8,048, saturated
+   * - 8
+     - 0.2196, 55.0 and 235 cycles
+     - 29.4%, 32.3%
+     - 0.2204 (95.8%), 4,967 and 10,132, saturated
+   * - 12
+     - 0.2196, 50.7 and 147 cycles
+     - 20.2%, 36.8%
+     - 0.2215 (96.3%), 4,395 and 8,841, saturated
+   * - 16
+     - 0.2195, 54.7 and 156 cycles
+     - 18.3%, 40.2%
+     - 0.2248 (97.7%), 872 and 4,114, saturated
+   * - 24
+     - not run
+     - not run
+     - 0.2185 (95.0%), 5,524 and 11,407, saturated
 
-.. list-table:: Open-loop sweep, escape-only tables
+The patience changes neither the accepted load at 0.22 nor the saturation
+figure, which is 0.22 at every value swept. A longer patience keeps more
+packets on their adaptive routes and lets more heads reuse an adaptive VC
+before its last credit. At 0.23 patience 16 comes closest to a stable load
+on both seeds (97.7% of the created load on seed 1 and 96.8% on seed 2,
+against 95.8% and 95.3% with patience 8), and it gives the same saturation
+figure on seed 2 (``openloop_patience_16_seed2`` is stable at 0.22 with a
+mean latency of 54.5 cycles and a 99th percentile of 153,
+``openloop_knee_patience_16_seed2`` is saturated at 0.23). A patience of 24
+does worse at 0.23 than 16, with 39.3% of the packets falling back against
+31.9%. The latency at 0.22 shows no trend with the patience.
+
+.. list-table:: Saturation throughput, default configuration
+   :header-rows: 1
+
+   * - Router and tables
+     - Open-loop method
+     - Backlogged sources
+   * - Adaptive VC reuse on reports, balanced tables, patience 8
+     - 0.22 on seeds 1 and 2 flit/node/cycle (``openloop_adaptive_*``),
+       below the target of 0.28
+     - 0.176 (``saturation_adaptive``, fails against 0.28)
+   * - Adaptive VC reuse on reports, balanced tables, patience 16
+     - 0.22 on seeds 1 and 2 (``openloop_patience_16*``,
+       ``openloop_knee_patience_16*``)
+     - not measured
+   * - Before reuse, balanced tables and pseudo-random tie, immediate
+       fall-back, patience 4
+     - 0.19 on seed 1 and 0.20 on seed 2 (``saturation_openloop_adaptive``)
+     - not measured
+   * - Before reuse, shortest-path masks and lowest port on a tie
+     - 0.18 (``saturation_openloop_adaptive``)
+     - 0.150 (``saturation_adaptive``)
+   * - Escape-only tables, router with reuse, patience 8
+     - 0.15 on seeds 1 and 2 (``openloop_escape_*``)
+     - 0.118 (``saturation_escape``)
+
+The rows before reuse were measured by the full sweeps of the tests
+``saturation_openloop_adaptive`` and ``saturation_openloop_escape``, which
+run without ``+patience`` and so with the harness default of 4. Those two
+sweeps were not run on the router with reuse. The backlogged figures with
+reuse come from ``saturation_adaptive`` and ``saturation_escape`` with
+``+patience=8``. The backlogged escape-only figure is the same as before the
+change.
+
+The escape-only sweep below was taken on the router before reuse (seed 1,
+``saturation_openloop_escape``), where it gave 0.15 as the single loads
+above do. It shows the loss of throughput past saturation over the full
+range of loads.
+
+.. list-table:: Open-loop sweep, escape-only tables, router before reuse, seed 1
    :header-rows: 1
 
    * - Offered
@@ -1260,53 +1302,6 @@ other traffic than the same load in a full sweep.
      - 154,376, 311,550
      - saturated
 
-.. list-table:: Saturation throughput, default configuration
-   :header-rows: 1
-
-   * - Tables
-     - Open-loop method
-     - Backlogged sources
-   * - Adaptive, balanced masks and pseudo-random tie
-     - 0.19 on seed 1 and 0.20 on seed 2 flit/node/cycle
-       (``saturation_openloop_adaptive``, fails against 0.28)
-     - not measured
-   * - Adaptive, shortest-path masks and lowest port on a tie
-     - 0.18 flit/node/cycle (``saturation_openloop_adaptive``)
-     - 0.150 (``saturation_adaptive``)
-   * - Escape-only
-     - 0.15 flit/node/cycle on seeds 1 and 2 (``saturation_openloop_escape``,
-       reported)
-     - 0.118 (``saturation_escape``)
-
-The escape-only sweep (seed 1) was run again with the shipped model, on the
-router before its tie rule changed, and gave the same figures at every load.
-The escape routes of the default tables did not change, and a head with an
-empty mask never meets a tie, so the tie rule cannot change this figure. On
-the shipped router the escape-only loads around the knee were run with
-``+seed=2 +loads=0.14,0.15,0.16,0.17``. The loads 0.14 and 0.15 are stable
-(mean latency 42.0 and 48.6 cycles), the backlog grows at 0.16 (from 400 to
-886 flits, 99th percentile 1,836 cycles), and 0.17 is saturated, so the
-escape-only figure is 0.15 on seed 2 as well. The backlogged-source
-measurements were not run again. With
-shortest-path masks and the lowest port on a tie, the sweeps with
-``+seed=2`` gave 0.18 with adaptive tables and 0.16 with escape-only tables.
-The escape-only load of 0.16 passes there only by the margin, with a backlog
-that rose from 1,512 to 1,788 flits and a 99th-percentile latency of 5,041
-cycles, so the escape-only figure lies at 0.15 to 0.16. The escape-only
-sweep on seed 2 was not run again.
-
-The curves above were taken on the router before express heads were ordered
-by lateness. Both sweeps were run again on the router with that ordering
-(seed 1) and gave the same saturation figures, 0.180 and 0.150.
-
-Both methods are run by ``make measure``. At the highest offered loads the
-accepted throughput falls back to the backlogged figures (0.150 and 0.119 at
-0.40), because backlogged sources behave like an open-loop source far past
-saturation. The sweep shows that the network does not hold its peak
-throughput past saturation. Adaptive tables accept 0.186 at 0.19 and then
-lose about a fifth of it as the load rises, and escape-only tables lose a
-fifth between 0.16 and 0.40.
-
 Route balance and port selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1377,7 +1372,9 @@ Three tie rules were measured with the balanced tables on copies of the
 router, which never ship, by the open-loop test with ``+instrument`` and
 seed 1. The tables on the copies were built before the trim to two ports,
 so 11 entries kept three ports. The shipped rule and tables were then
-measured by ``saturation_openloop_adaptive`` (Open-loop results).
+measured by ``saturation_openloop_adaptive``. All these runs were made on the
+router before adaptive VC reuse, and the router with reuse is measured in
+Open-loop results.
 
 .. list-table:: Tie rules with balanced tables (open-loop, seed 1)
    :header-rows: 1
@@ -1398,11 +1395,11 @@ measured by ``saturation_openloop_adaptive`` (Open-loop results).
      - 0.1994, 51.4 and 276 cycles, stable
      - 0.1913, saturated
      - 0.20
-   * - Shipped, ``saturation_openloop_adaptive``, seed 1
+   * - Shipped before reuse, ``saturation_openloop_adaptive``, seed 1
      - 0.2004, 73.0 and 766 cycles, backlog grows
      - not run
      - 0.19
-   * - Shipped, ``saturation_openloop_adaptive``, seed 2
+   * - Shipped before reuse, ``saturation_openloop_adaptive``, seed 2
      - 0.2000, 53.5 and 310 cycles, stable
      - 0.1923, saturated
      - 0.20 (0.21 not run)
@@ -1419,109 +1416,163 @@ output was reviewed and not built (Design review, P6).
 Saturation analysis
 ~~~~~~~~~~~~~~~~~~~
 
-The balanced tables lower the predicted busiest link of an even split from
-4.37 to 3.02 per flit/node/cycle, a bound of 0.331, but the measured
-saturation rises only from 0.18 to 0.19 on seed 1 and 0.20 on seed 2. The
-prediction assumes that no packet falls back, and the link monitor shows
-that more than half do. The
-figures below come from ``saturation_openloop_adaptive`` with
-``+loads=0.16,0.17,0.18,0.19 +instrument`` and seed 1 on the shipped router and
-tables.
+Reusing an adaptive VC on a router link once its head has been reported
+allocated downstream raises the open-loop figure from 0.19 and 0.20 to 0.22
+on both seeds, and the backlogged figure is 0.176, where 0.150 was measured
+before the change with shortest-path masks. It halves the share of
+packets that fall back near the knee. The figures below come from the link
+monitor in the open-loop test with ``+instrument`` and seed 1. The figures
+before reuse come from the same single load of 0.20 run on the router before
+the change, with its patience of 4 and its immediate fall-back when no
+adaptive VC was grantable.
 
-- 55.3% of the adaptive packets ejected at 0.18 fell back to escape,
-  30.3% of them at the source router, and 44.5% of the heads on router
-  links rode escape VCs. Before balancing the share was 56% at 0.18.
-- An adaptive VC on a router link is held 11.0 cycles per five-flit packet,
-  from the head to its last credit. A head that finds the adaptive VC of
-  every port of its mask held takes escape at once, so one adaptive VC per
-  class carries at most about 0.45 flit per cycle on a link, and the rest of
-  the traffic moves to escape.
-- A packet on escape stays there and follows the escape route to its
-  destination. The escape routes load their busiest link 3.76 per
-  flit/node/cycle, against 3.02 for the even split, so the traffic that falls
-  back lands on the ring around the center region.
+.. list-table:: Escape use and adaptive VC reuse by load, seed 1, patience 8
+   :header-rows: 1
 
-.. list-table:: Predicted and measured load of the busiest links at 0.18 (flits per cycle)
+   * - Load
+     - Adaptive packets that fell back
+     - Fall-backs at the source router
+     - Heads on escape VCs, router links
+     - Adaptive heads that reused a VC before its last credit
+   * - 0.20, before reuse
+     - 59.0%
+     - 31.7%
+     - 47.5%
+     - 0.1%
+   * - 0.22
+     - 29.4%
+     - 21.4%
+     - 23.1%
+     - 32.3%
+   * - 0.23
+     - 39.5%
+     - 23.2%
+     - 31.4%
+     - 38.8%
+   * - 0.24
+     - 50.0%
+     - 25.6%
+     - 40.5%
+     - 47.0%
+   * - 0.26
+     - 56.3%
+     - 26.9%
+     - 45.7%
+     - 53.6%
+   * - 0.28
+     - 58.0%
+     - 27.5%
+     - 47.0%
+     - 55.5%
+
+The fall-back share on seed 2 is the same within 0.2 points at 0.22 and 0.23.
+Below the knee the reports keep most packets on their adaptive routes, and
+the reuse share shows that a third of the adaptive heads now take a VC that
+the rule before the change would have held back. Past the knee the share
+that falls back climbs to the level of the router before reuse. Once the
+backlog grows, heads wait out the patience behind adaptive VCs that stay
+held, fall back, and load the escape routes, whose busiest link carries 3.76
+per flit/node/cycle against 3.02 for the even split. The accepted load then
+falls, as the open-loop table shows.
+
+.. list-table:: Predicted and measured load of the busiest links at 0.22, seed 1 (flits per cycle)
    :header-rows: 1
 
    * - Link
      - Even split, predicted
      - Escape routes, predicted
-     - Half of each, predicted
+     - Mix, predicted
      - Measured
      - Measured on escape VCs
-     - Request and response escape VC held
-   * - (2,2) east
-     - 0.490
-     - 0.671
-     - 0.581
-     - 0.638
-     - 0.392
-     - 57%, 53%
-   * - (2,3) south
-     - 0.543
-     - 0.674
-     - 0.608
-     - 0.638
-     - 0.380
-     - 57%, 56%
-   * - (4,2) east
-     - 0.542
-     - 0.609
-     - 0.576
-     - 0.635
-     - 0.374
-     - 55%, 53%
-   * - (4,5) east
-     - 0.542
-     - 0.671
-     - 0.607
-     - 0.630
-     - 0.367
-     - 54%, 52%
+     - Request and response escape VC busy
+     - Request and response adaptive VC busy
    * - (5,3) south
-     - 0.542
-     - 0.674
-     - 0.608
-     - 0.626
-     - 0.369
-     - 50%, 53%
-   * - (5,4) north
-     - 0.543
+     - 0.662
+     - 0.824
+     - 0.700
+     - 0.781
+     - 0.331
+     - 63%, 62%
+     - 76%, 74%
+   * - (4,2) east
+     - 0.663
+     - 0.744
+     - 0.682
+     - 0.768
+     - 0.313
+     - 61%, 62%
+     - 76%, 79%
+   * - (4,5) east
+     - 0.663
+     - 0.820
+     - 0.699
+     - 0.742
+     - 0.289
+     - 62%, 62%
+     - 78%, 82%
+   * - (5,4) south
+     - 0.614
+     - 0.828
      - 0.664
-     - 0.603
-     - 0.625
-     - 0.377
-     - 51%, 50%
+     - 0.730
+     - 0.313
+     - 62%, 59%
+     - 74%, 73%
+   * - (2,3) south
+     - 0.663
+     - 0.824
+     - 0.700
+     - 0.729
+     - 0.283
+     - 61%, 61%
+     - 75%, 73%
+   * - (5,4) north
+     - 0.663
+     - 0.812
+     - 0.697
+     - 0.729
+     - 0.286
+     - 48%, 50%
+     - 68%, 67%
 
-The predicted figures are the model's link loads times the offered load. The
-mix of half even split and half escape routes comes 3% to 9% below the
-measured load on these links, because a packet that falls back mid-route
-rides the rest of a longer escape route. For the whole mesh the mix predicts
-(5,5) south as the busiest at 3.38, a bound of 0.296. The network saturates
-well before any link is full. At 0.18 the hot links are busy about 63% of
-their cycles, and at 0.20, where the backlog already grows, the copy with
-the same rule measured 0.68 to 0.72 flit per cycle on its six busiest links,
-of which the escape VCs carried 0.40 to 0.46 while each was held 66% to 84%
-of the cycles. An escape VC on these links is therefore held about 2.8
-cycles per flit it carries at 0.18 and 3.5 at 0.20, because an escape packet
-keeps its VC from head to tail while it waits downstream.
+The measured links are the six busiest of the link monitor. The predicted
+figures are the C model's per-link loads of the default tables times the
+offered load, for the even split and for every packet on its escape route.
+The mix weighs them by the share of router-link flits on escape VCs at this
+load (23.1%). A VC counts as busy in a cycle in which it is held or owes
+credits. Seed 2 gives the same six links at 0.702 to 0.763 flit per cycle.
+The model's busiest links of the even split ((2,4) north and (2,5) south at
+0.664) are not among them. Five of the measured links are among the model's
+busiest escape links around the center region, and the mix comes 4% to 11% below the
+measured load on them, because a packet that falls back mid-route rides the
+rest of a longer escape route. The cuts between rows 3 and 4 and between
+columns 3 and 4 carry 0.40 to 0.73 flit per cycle on their links, 0.59 on
+average.
 
-The single escape VC per class is the constraint that binds, as the
-known-issues list says. Balancing the adaptive routes does not relieve it.
-The share of packets that falls back follows from the reuse rule of the
-adaptive VC, which is not grantable until the downstream buffer is empty,
-rather than from the routes, and it stays at 55% at 0.18 with the balanced
-masks as without them. The tie rule only acts where two ports qualify, and on the hot links
-both adaptive VCs are seldom free at once. What the balancing does buy is
-latency below the knee. At 0.18 the mean latency falls from 54.7 to 38.0
-cycles and the 99th percentile from 372 to 103.
+The network still saturates before any link is full. At the knee the
+busiest links carry 0.73 to 0.78 flit per cycle, while their one adaptive VC
+per class is busy 67% to 82% of the cycles and their one escape VC per class
+48% to 63%. A head that finds the adaptive VCs of its mask busy waits out
+the patience and then joins the escape route. The monitor therefore points to
+these VCs, one of each kind per class, rather than to the links, as the
+constraint at 0.22, which it shows but does not prove. A longer patience
+trades escape use for waiting and moves the load at which the backlog
+starts to grow by less than 0.01 (Escape patience).
+
+Two figures of the link monitor are not given for this router. Its
+allocation-loss estimate still takes an adaptive VC on a router link as
+grantable only with all four credits back and lets a head fall back at once
+when no considered VC is grantable, which is the rule before the change.
+Its adaptive VC hold is closed only when all four credits are back, so with
+reuse it covers only the packets after which the VC drained (68% of the
+adaptive router-link heads at 0.22). The reuse share above is derived from
+that count.
 
 Link monitor results
 ~~~~~~~~~~~~~~~~~~~~
 
-The figures below were taken before the masks were balanced and the tie rule
-changed, with shortest-path masks and the lowest port on a tie. They come
+The figures below were taken on the router before adaptive VC reuse, before
+the masks were balanced and the tie rule changed, with shortest-path masks and the lowest port on a tie. They come
 from the open-loop test with ``+instrument`` on the
 default configuration, seed 1 and 20,000-cycle windows: adaptive tables at
 0.10, at the knee (0.18) and past it (0.25), and escape-only tables at their
@@ -1876,7 +1927,8 @@ the best-effort level fails it in 280 cycles.
 Router experiments
 ------------------
 
-The runs below find which constraint limits the saturation throughput. Each
+The runs below find which constraint limits the saturation throughput. They
+were made on the router before adaptive VC reuse. Each
 changes one rule of the router on a modified copy of its RTL, which is a
 deliberate experiment and never ships. The last four break the requirements
 on purpose. Every figure is the ``mesh_default`` measurement
@@ -1894,7 +1946,7 @@ every head then takes escape at once, as on the shipped router.
      - What changed
      - Adaptive
      - Escape-only
-   * - Shipped router
+   * - Router before reuse
      - nothing
      - 0.150
      - 0.118
