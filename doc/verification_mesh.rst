@@ -1056,10 +1056,10 @@ window, so it depends on the window and shows no more than the trend.
 
 The highest stable load is 0.22 flit/node/cycle on both seeds, against the
 target of 0.28, which this router misses. Every lower load that was run is
-stable. At 0.23 the sources fall 4% short of the created load on both seeds
-and their backlog doubles between the halves of the window. Past the knee
-the accepted load falls, from 0.220 at 0.23 to 0.186 at 0.28 on seed 1, so
-the network does not hold its peak throughput under overload.
+stable. At 0.23 the sources fall 4% to 5% short of the created load on both
+seeds, and their backlog at least doubles between the halves of the window.
+Past the knee the accepted load falls, from 0.220 at 0.23 to 0.186 at 0.28 on
+seed 1, so the network does not hold its peak throughput under overload.
 
 .. list-table:: Open-loop loads, escape-only tables, patience 8
    :header-rows: 1
@@ -1107,67 +1107,8 @@ the network does not hold its peak throughput under overload.
 
 The escape-only figure is 0.15 on both seeds, as before the change, because
 a head with an empty mask takes escape at once. On seed 2 the load of 0.15
-is stable with a backlog that fell from 920 to 64 flits, after a burst in
-the first half of the window that the 99th percentile of 1,665 cycles shows.
-
-Escape patience
-^^^^^^^^^^^^^^^
-
-The patience was swept on seed 1 at the knee (0.22) and one step above it
-(0.23) with the tests ``openloop_patience_*`` and
-``openloop_knee_patience_*``. The runs with patience 8 are
-``openloop_adaptive_022`` and ``openloop_adaptive_023``. Every run at one
-load draws the same traffic, so the figures differ by the patience alone.
-The fall-back share counts the adaptive packets ejected in the window that
-took an escape VC somewhere. The reuse share counts the adaptive heads on
-router links that took a VC whose credits were not all back. It is one less
-the ratio of the link monitor's adaptive VC holds to its adaptive heads on
-router links, because the monitor closes a hold only when all four credits
-of the VC are back.
-
-.. list-table:: Escape patience, adaptive tables, seed 1
-   :header-rows: 1
-
-   * - Patience
-     - At 0.22, accepted, mean and 99th-percentile latency
-     - At 0.22, fall-back share, reuse share
-     - At 0.23, accepted, backlog first and second half (flits)
-   * - 4
-     - 0.2197, 51.4 and 215 cycles
-     - 39.8%, 24.8%
-     - 0.2202 (95.7%), 2,280 and 8,691, saturated
-   * - 7
-     - 0.2196, 50.2 and 174 cycles
-     - 31.0%, 29.8%
-     - 0.2184 (94.9%), 1,122 and 8,048, saturated
-   * - 8
-     - 0.2196, 55.0 and 235 cycles
-     - 29.4%, 32.3%
-     - 0.2204 (95.8%), 4,967 and 10,132, saturated
-   * - 12
-     - 0.2196, 50.7 and 147 cycles
-     - 20.2%, 36.8%
-     - 0.2215 (96.3%), 4,395 and 8,841, saturated
-   * - 16
-     - 0.2195, 54.7 and 156 cycles
-     - 18.3%, 40.2%
-     - 0.2248 (97.7%), 872 and 4,114, saturated
-   * - 24
-     - not run
-     - not run
-     - 0.2185 (95.0%), 5,524 and 11,407, saturated
-
-The patience changes neither the accepted load at 0.22 nor the saturation
-figure, which is 0.22 at every value swept. A longer patience keeps more
-packets on their adaptive routes and lets more heads reuse an adaptive VC
-before its last credit. At 0.23 patience 16 comes closest to a stable load
-on both seeds (97.7% of the created load on seed 1 and 96.8% on seed 2,
-against 95.8% and 95.3% with patience 8), and it gives the same saturation
-figure on seed 2 (``openloop_patience_16_seed2`` is stable at 0.22 with a
-mean latency of 54.5 cycles and a 99th percentile of 153,
-``openloop_knee_patience_16_seed2`` is saturated at 0.23). A patience of 24
-does worse at 0.23 than 16, with 39.3% of the packets falling back against
-31.9%. The latency at 0.22 shows no trend with the patience.
+is stable, but its backlog of 920 flits in the first half of the window and
+its 99th percentile of 1,665 cycles show that it lies close to the knee.
 
 .. list-table:: Saturation throughput, default configuration
    :header-rows: 1
@@ -1301,6 +1242,65 @@ range of loads.
      - 21,112
      - 154,376, 311,550
      - saturated
+
+Escape patience
+^^^^^^^^^^^^^^^
+
+The patience was swept on seed 1 at the knee (0.22) and one step above it
+(0.23) with the tests ``openloop_patience_*`` and
+``openloop_knee_patience_*``. The runs with patience 8 are
+``openloop_adaptive_022`` and ``openloop_adaptive_023``. Every run at one
+load draws the same traffic, so the figures differ by the patience alone.
+The fall-back share counts the adaptive packets ejected in the window that
+took an escape VC somewhere. The reuse share counts the adaptive heads on
+router links that took a VC whose credits were not all back. It is one minus
+the ratio of the link monitor's adaptive VC holds to its adaptive heads on
+router links, because the monitor closes a hold only when all four credits
+of the VC are back.
+
+.. list-table:: Escape patience, adaptive tables, seed 1
+   :header-rows: 1
+
+   * - Patience
+     - At 0.22, accepted, mean and 99th-percentile latency
+     - At 0.22, fall-back share, reuse share
+     - At 0.23, accepted, backlog first and second half (flits)
+   * - 4
+     - 0.2197, 51.4 and 215 cycles
+     - 39.8%, 24.8%
+     - 0.2202 (95.7%), 2,280 and 8,691, saturated
+   * - 7
+     - 0.2196, 50.2 and 174 cycles
+     - 31.0%, 29.8%
+     - 0.2184 (94.9%), 1,122 and 8,048, saturated
+   * - 8
+     - 0.2196, 55.0 and 235 cycles
+     - 29.4%, 32.3%
+     - 0.2204 (95.8%), 4,967 and 10,132, saturated
+   * - 12
+     - 0.2196, 50.7 and 147 cycles
+     - 20.2%, 36.8%
+     - 0.2215 (96.3%), 4,395 and 8,841, saturated
+   * - 16
+     - 0.2195, 54.7 and 156 cycles
+     - 18.3%, 40.2%
+     - 0.2248 (97.7%), 872 and 4,114, saturated
+   * - 24
+     - not run
+     - not run
+     - 0.2185 (95.0%), 5,524 and 11,407, saturated
+
+The patience changes neither the accepted load at 0.22 nor the saturation
+figure, which is 0.22 at every value swept. A longer patience keeps more
+packets on their adaptive routes and lets more heads reuse an adaptive VC
+before its last credit. At 0.23 patience 16 comes closest to a stable load
+on both seeds (97.7% of the created load on seed 1 and 96.8% on seed 2,
+against 95.8% and 95.3% with patience 8), and it gives the same saturation
+figure on seed 2 (``openloop_patience_16_seed2`` is stable at 0.22 with a
+mean latency of 54.5 cycles and a 99th percentile of 153,
+``openloop_knee_patience_16_seed2`` is saturated at 0.23). A patience of 24
+does worse at 0.23 than 16, with 39.3% of the packets falling back against
+31.9%. The latency at 0.22 shows no trend with the patience.
 
 Route balance and port selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1537,17 +1537,16 @@ falls, as the open-loop table shows.
 
 The measured links are the six busiest of the link monitor. The predicted
 figures are the C model's per-link loads of the default tables times the
-offered load, for the even split and for every packet on its escape route.
-The mix weighs them by the share of router-link flits on escape VCs at this
-load (23.1%). A VC counts as busy in a cycle in which it is held or owes
-credits. Seed 2 gives the same six links at 0.702 to 0.763 flit per cycle.
-The model's busiest links of the even split ((2,4) north and (2,5) south at
-0.664) are not among them. Five of the measured links are among the model's
-busiest escape links around the center region, and the mix comes 4% to 11% below the
-measured load on them, because a packet that falls back mid-route rides the
-rest of a longer escape route. The cuts between rows 3 and 4 and between
-columns 3 and 4 carry 0.40 to 0.73 flit per cycle on their links, 0.59 on
-average.
+offered load, for the even split and for every packet on its escape route. The
+mix weighs them by the share of router-link flits on escape VCs at this load
+(23.1%). A VC counts as busy in a cycle in which it is held or owes credits.
+Seed 2 gives the same six links at 0.702 to 0.763 flit per cycle. The model's
+busiest links of the even split ((2,4) north and (2,5) south at 0.664) are not
+among them. Five of the measured links are among the model's busiest escape
+links around the center region. The mix comes 4% to 11% below the measured
+load on all six, because a packet that falls back mid-route rides the rest of
+a longer escape route. The cuts between rows 3 and 4 and between columns 3 and
+4 carry 0.40 to 0.73 flit per cycle on their links, 0.59 on average.
 
 The network still saturates before any link is full. At the knee the
 busiest links carry 0.73 to 0.78 flit per cycle, while their one adaptive VC
@@ -1572,11 +1571,12 @@ Link monitor results
 ~~~~~~~~~~~~~~~~~~~~
 
 The figures below were taken on the router before adaptive VC reuse, before
-the masks were balanced and the tie rule changed, with shortest-path masks and the lowest port on a tie. They come
-from the open-loop test with ``+instrument`` on the
-default configuration, seed 1 and 20,000-cycle windows: adaptive tables at
-0.10, at the knee (0.18) and past it (0.25), and escape-only tables at their
-knee (0.15) and at 0.25. Loads are in flits per cycle on one link direction.
+the masks were balanced and the tie rule changed, with shortest-path masks and
+the lowest port on a tie. They come from the open-loop test with
+``+instrument`` on the default configuration, seed 1 and 20,000-cycle windows:
+adaptive tables at 0.10, at the knee (0.18) and past it (0.25), and
+escape-only tables at their knee (0.15) and at 0.25. Loads are in flits per
+cycle on one link direction.
 
 .. list-table:: Escape use, allocation loss and adaptive VC hold
    :header-rows: 1
