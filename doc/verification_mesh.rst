@@ -318,7 +318,9 @@ measurements, run in the default-configuration build.
 The full-length measurements repeat the saturation test with a window of
 20,000 cycles for both kinds of table, run the open-loop sweep
 (``saturation_openloop_adaptive``, ``saturation_openloop_escape``), and run
-the express test for 200,000 cycles on two seeds.
+the express test for 200,000 cycles on two seeds. They also run single
+open-loop loads around the knee on two seeds and a sweep of the escape
+patience at the knee (Open-loop results).
 
 Cover points
 ------------
