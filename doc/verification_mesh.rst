@@ -1125,7 +1125,7 @@ its 99th percentile of 1,665 cycles show that it lies close to the knee.
    * - Adaptive VC reuse on reports, balanced tables, patience 16
      - 0.22 on seeds 1 and 2 (``openloop_patience_16*``,
        ``openloop_knee_patience_16*``)
-     - not measured
+     - 0.187 (``saturation_adaptive_patience_16``, fails against 0.28)
    * - Before reuse, balanced tables and pseudo-random tie, immediate
        fall-back, patience 4
      - 0.19 on seed 1 and 0.20 on seed 2 (``saturation_openloop_adaptive``)
@@ -1142,7 +1142,7 @@ The rows before reuse were measured by the full sweeps of the tests
 run without ``+patience`` and so with the harness default of 4. Those two
 sweeps were not run on the router with reuse. The backlogged figures with
 reuse come from ``saturation_adaptive`` and ``saturation_escape`` with
-``+patience=8``. The backlogged escape-only figure is the same as before the
+``+patience=8`` and from ``saturation_adaptive_patience_16``. The backlogged escape-only figure is the same as before the
 change.
 
 The escape-only sweep below was taken on the router before reuse (seed 1,
