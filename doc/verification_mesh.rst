@@ -1302,7 +1302,8 @@ figure on seed 2 (``openloop_patience_16_seed2`` is stable at 0.22 with a
 mean latency of 54.5 cycles and a 99th percentile of 153,
 ``openloop_knee_patience_16_seed2`` is saturated at 0.23). A patience of 24
 does worse at 0.23 than 16, with 39.3% of the packets falling back against
-31.9%. The latency at 0.22 shows no trend with the patience.
+31.9%. With backlogged sources patience 16 accepts 0.187 against 0.176 with
+patience 8. The latency at 0.22 shows no trend with the patience.
 
 Route balance and port selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
