@@ -1126,6 +1126,14 @@ its 99th percentile of 1,665 cycles show that it lies close to the knee.
      - 0.22 on seeds 1 and 2 (``openloop_patience_16*``,
        ``openloop_knee_patience_16*``)
      - 0.187 (``saturation_adaptive_patience_16``, fails against 0.28)
+   * - Adaptive VC reuse on reports, balanced tables, patience 4
+     - 0.22 on seed 1 (``saturation_openloop_adaptive``, fails against
+       0.28)
+     - not measured
+   * - Escape-only tables, router with reuse
+     - 0.15 on seeds 1 and 2 with patience 8 (``openloop_escape_*``), 0.15
+       on seed 1 with patience 4 (``saturation_openloop_escape``)
+     - 0.118 (``saturation_escape``, patience 8)
    * - Before reuse, balanced tables and pseudo-random tie, immediate
        fall-back, patience 4
      - 0.19 on seed 1 and 0.20 on seed 2 (``saturation_openloop_adaptive``)
@@ -1133,24 +1141,123 @@ its 99th percentile of 1,665 cycles show that it lies close to the knee.
    * - Before reuse, shortest-path masks and lowest port on a tie
      - 0.18 (``saturation_openloop_adaptive``)
      - 0.150 (``saturation_adaptive``)
-   * - Escape-only tables, router with reuse, patience 8
-     - 0.15 on seeds 1 and 2 (``openloop_escape_*``)
-     - 0.118 (``saturation_escape``)
 
 The rows before reuse were measured by the full sweeps of the tests
 ``saturation_openloop_adaptive`` and ``saturation_openloop_escape``, which
-run without ``+patience`` and so with the harness default of 4. Those two
-sweeps were not run on the router with reuse. The backlogged figures with
-reuse come from ``saturation_adaptive`` and ``saturation_escape`` with
-``+patience=8`` and from ``saturation_adaptive_patience_16``. The backlogged escape-only figure is the same as before the
-change.
+run without ``+patience`` and so with the harness default of 4. The
+backlogged figures with reuse come from ``saturation_adaptive`` and
+``saturation_escape`` with ``+patience=8`` and from
+``saturation_adaptive_patience_16``. The backlogged escape-only figure is the
+same as before the change.
 
-The escape-only sweep below was taken on the router before reuse (seed 1,
-``saturation_openloop_escape``), where it gave 0.15 as the single loads
-above do. It shows the loss of throughput past saturation over the full
-range of loads.
+Both full sweeps were also run on the router with reuse, with the plusargs of
+their lines and so with patience 4. The adaptive sweep gives 0.22 as the
+single loads do, and fails against the target. The fine loads of a sweep draw
+other traffic than the single loads of the same offered load, because the
+generator is not reseeded between loads.
 
-.. list-table:: Open-loop sweep, escape-only tables, router before reuse, seed 1
+.. list-table:: Open-loop sweep, adaptive tables, patience 4, seed 1
+   :header-rows: 1
+
+   * - Offered
+     - Created
+     - Accepted
+     - Mean latency
+     - 99th percentile
+     - Backlog, first and second half (flits)
+     - Verdict
+   * - 0.05
+     - 0.0502
+     - 0.0501
+     - 26.8
+     - 48
+     - 6, 6
+     - stable
+   * - 0.10
+     - 0.1009
+     - 0.1009
+     - 29.1
+     - 55
+     - 13, 13
+     - stable
+   * - 0.15
+     - 0.1495
+     - 0.1495
+     - 32.4
+     - 65
+     - 21, 21
+     - stable
+   * - 0.20
+     - 0.2006
+     - 0.2005
+     - 40.0
+     - 100
+     - 35, 36
+     - stable
+   * - 0.21
+     - 0.2103
+     - 0.2104
+     - 43.1
+     - 126
+     - 44, 42
+     - stable
+   * - 0.22
+     - 0.2182
+     - 0.2181
+     - 47.7
+     - 162
+     - 60, 48
+     - stable
+   * - 0.23
+     - 0.2285
+     - 0.2177
+     - 371.7
+     - 5,207
+     - 3,172, 8,304
+     - saturated
+   * - 0.24
+     - 0.2414
+     - 0.2001
+     - 1,172
+     - 10,643
+     - 14,094, 38,306
+     - saturated
+   * - 0.25
+     - 0.2508
+     - 0.2019
+     - 1,721
+     - 13,615
+     - 24,701, 53,029
+     - saturated
+   * - 0.30
+     - 0.3004
+     - 0.1750
+     - 3,080
+     - 16,666
+     - 64,683, 134,289
+     - saturated
+   * - 0.35
+     - 0.3502
+     - 0.1650
+     - 4,892
+     - 18,548
+     - 99,868, 203,320
+     - saturated
+   * - 0.40
+     - 0.3997
+     - 0.1704
+     - 6,017
+     - 20,018
+     - 124,073, 253,544
+     - saturated
+
+The escape-only sweep gave the same figures at every load on the router with
+reuse as on the router before it, which the table below shows. Both sweeps
+show the loss of throughput past saturation over the full range of loads.
+Adaptive tables accept at most 0.218 (at 0.22) and 0.170 at 0.40, and
+escape-only tables lose about a quarter of their peak between 0.16 and 0.40.
+
+.. list-table:: Open-loop sweep, escape-only tables, seed 1
    :header-rows: 1
 
    * - Offered
