@@ -21,25 +21,30 @@ Failing tests
 Missed targets
 --------------
 
-- Saturation on the default configuration is 0.19 flit per node per cycle
-  on seed 1 and 0.20 on seed 2 with adaptive tables, and 0.15 with
-  escape-only tables, by the open-loop method (``make measure``,
-  ``mesh_default/saturation_openloop_adaptive``, which is marked ``xfail``,
-  and ``saturation_openloop_escape``), against the target of 0.28. The
-  backlogged figures (``saturation_adaptive``, ``saturation_escape``, 0.150
-  and 0.118) were measured before the adaptive masks were balanced and have
-  not been run since. Balancing the adaptive masks on the traffic (predicted
-  even-split bound from 0.229 to 0.331) and a pseudo-random tie rule raised
-  the open-loop figure from 0.18 and cut the mean latency at 0.18 from 54.7
-  to 38.0 cycles. The single escape VC per class still binds. Near the knee
-  55% of adaptive packets fall back, because an adaptive VC on a router link
-  is grantable only with its downstream buffer empty. On the ring around the
-  center region the escape VCs then carry more than half of the flits and are
-  held about three cycles per flit. The escape routes are bounded at 0.266.
-  Two earlier router redesigns (port choice by free downstream slots, 0.149,
-  and fall-back only when every adaptive VC is held, 0.151 to 0.160) were
-  measured on copies and dropped. The analysis and the experiments are in
+- Saturation on the default configuration is 0.22 flit per node per cycle
+  on seeds 1 and 2 with adaptive tables and 0.15 with escape-only tables, by
+  the open-loop method, against the target of 0.28. The figures come from
+  single loads of ``make measure`` (``mesh_default`` tests
+  ``openloop_adaptive_*`` and ``openloop_escape_*`` with ``+patience=8``),
+  and the full sweep ``saturation_openloop_adaptive`` (marked ``xfail``)
+  gives the same 0.22. With backlogged sources the figures are 0.176
+  (``saturation_adaptive``, marked ``xfail``), 0.187 with patience 16
+  (``saturation_adaptive_patience_16``, marked ``xfail``) and 0.118
+  (``saturation_escape``). Reusing an adaptive VC on a router link once its
+  head has been reported allocated downstream raised the open-loop figure
+  from 0.19 and 0.20 and halved the share of adaptive packets that fall back
+  near the knee (59.0% at 0.20 before, 29.4% at 0.22 after). Past the knee
+  the share climbs back to 58% at 0.28 and the accepted load falls to 0.186.
+  At the knee the busiest links carry 0.73 to 0.78 flit per cycle while their
+  one adaptive and one escape VC per class are busy 48% to 82% of the
+  cycles. Every patience from 4 to 16 gives the same figure, and 16 comes
+  closest to stable at 0.23, so it is the reset value. Escape routes that
+  differ between the two classes have not been tried. The analysis is in
   :doc:`verification_mesh` (Saturation analysis).
+- Two link monitor figures still follow the router before adaptive VC reuse
+  and are not given for the current router: the allocation loss, which takes
+  an adaptive VC as grantable only with four credits back, and the adaptive
+  VC hold time, which only counts packets whose VC drained.
 - ``.ci/run`` takes 35 minutes (2,077 s) on two otherwise idle cores
   (``taskset -c 0,1``), against the 30 minutes aimed at. The test stage takes
   1,073 s of it, the proofs and their harness simulations 477 s, the mutants

@@ -161,10 +161,10 @@ Measured results against the targets of the requirements:
 | --- | --- | --- | --- |
 | Zero-load latency, default tables, all 4,648 routes | at most 3h+4 | no route above 3h+4, worst margin 0 | `make test` (`mesh_default/zero_load`) |
 | Zero-load latency, small configuration, 324 routes | at most 3h+4 | exactly 3h+4 on every route | `make test` (`mesh/small_zero_load`) |
-| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.19 (seed 1) and 0.20 (seed 2) adaptive, 0.15 escape-only on both seeds (missed) | `make measure` (`mesh_default/saturation_openloop_adaptive`, `saturation_openloop_escape`) |
-| Saturation, 5-flit packets, default configuration, backlogged sources | 0.28 flit/node/cycle | 0.150 adaptive, 0.118 escape-only (missed), measured before the adaptive masks were balanced and not run since | `make measure` (`mesh_default/saturation_adaptive`, `saturation_escape`) |
+| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.22 adaptive on seeds 1 and 2, 0.15 escape-only on both seeds (missed) | `make measure` (`mesh_default/openloop_adaptive_*`, `openloop_escape_*`, `saturation_openloop_adaptive`) |
+| Saturation, 5-flit packets, default configuration, backlogged sources | 0.28 flit/node/cycle | 0.187 adaptive with patience 16 (0.176 with 8), 0.118 escape-only (missed) | `make measure` (`mesh_default/saturation_adaptive_patience_16`, `saturation_adaptive`, `saturation_escape`) |
 | Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.314 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
-| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 4, 3, 2 and 3 cycles | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
+| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 4, 3, 2 and 3 cycles, measured before adaptive VC reuse and not run since | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
 | RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 98.9% of Verilator line points (2,924 of 2,957), 97.4% of branches (12,160 of 12,483), 83 lines and 182 branches excluded with reasons | `make coverage` |
