@@ -83,9 +83,15 @@ Targets not yet measured
     (after global routing setup +177.8 ps at the slow corner and hold
     +31.3 ps at the fast corner, ``make pnr PNR_UNIT=cld_ni_init_tile``), and
     a rerun on the current RTL was stopped in the first detailed-routing pass
-    to free memory. ``cld_syn_ni_init_cross`` was stopped in global routing
-    (after clock tree synthesis setup +50.8 ps and hold +23.5 ps).
-    ``cld_ni_stream_tile`` has a set-up that was not run.
+    to free memory. ``cld_syn_ni_init_cross`` (32,590 cells) meets setup by
+    +32.2 ps at the slow corner after global routing, and its detailed
+    routing was stopped before it began, to keep memory for the tests
+    (``make pnr PNR_UNIT=cld_syn_ni_init_cross``).
+  - ``cld_ni_stream_tile`` (37,130 cells) meets setup by +194.1 ps at the
+    slow corner after global routing. Its first detailed-routing pass took
+    66 minutes on two threads of a loaded machine and left 6,434 violations
+    at 11 GB, and the run was stopped in its second pass
+    (``make pnr PNR_UNIT=cld_ni_stream_tile``).
   - The initiator network side, the rest of the reorder buffer, the target
     request side and the stream network side have no set-up. No RAM macro
     has been routed, and the points of the cycle between interface units are
