@@ -778,7 +778,7 @@ module cld_cfg_harness
     globals[1] = '{RegConfig, "CONFIG", config_value(), '0};
     globals[2] = '{RegCtrl, "CTRL", 32'h1, 32'h1};
     globals[3] = '{RegStatus, "STATUS", 32'h1, '0};
-    globals[4] = '{RegPatience, "PATIENCE", 32'h4, 32'hff};
+    globals[4] = '{RegPatience, "PATIENCE", 32'(CfgPatienceReset), 32'hff};
     globals[5] = '{RegIrqStatus, "IRQ_STATUS", 32'h0, '0};
     globals[6] = '{RegIrqEnable, "IRQ_ENABLE", 32'h0, 32'h7};
     globals[7] = '{RegRouteErr, "ROUTE_ERR", 32'h0, '0};
@@ -825,7 +825,7 @@ module cld_cfg_harness
         '{"CLD_STATUS_DRAINED_MASK", 1},
         '{"CLD_PATIENCE_CYCLES_SHIFT", 0},
         '{"CLD_PATIENCE_CYCLES_MASK", 'hff},
-        '{"CLD_PATIENCE_RESET", 4},
+        '{"CLD_PATIENCE_RESET", int'(CfgPatienceReset)},
         '{"CLD_IRQ_ROUTE_ERR_SHIFT", 0},
         '{"CLD_IRQ_ROUTE_ERR_MASK", 1},
         '{"CLD_IRQ_UNROUTE_SHIFT", 1},
@@ -1116,7 +1116,7 @@ module cld_cfg_harness
       end
     end
     reg_write(12'(RegCtrl), 32'h1);
-    reg_write(12'(RegPatience), 32'h4);
+    reg_write(12'(RegPatience), 32'(CfgPatienceReset));
     reg_write(12'(RegIrqEnable), 32'h0);
 
     $display("%s: checking PSLVERR on unmapped addresses", NAME);
@@ -1574,7 +1574,7 @@ module cld_cfg_harness
       disable mid;
       reset_unit(2 + when % 3);
       // Read in the first cycle after reset
-      reg_check(12'(RegPatience), 32'h4, "PATIENCE in the first access after reset");
+      reg_check(12'(RegPatience), 32'(CfgPatienceReset), "PATIENCE in the first access after reset");
       reg_check(12'(RegRouteErr), 32'h0, "ROUTE_ERR after reset");
       reg_check(12'(RegUnroute), 32'h0, "UNROUTE after reset");
       reg_check(12'(RegIrqEnable), 32'h0, "IRQ_ENABLE after reset");

@@ -1571,7 +1571,7 @@ module cld_top_stream_tb;
       end
 
       step("reload the tables and carry frames after the resets");
-      reg_write(RegPatience, 32'h4);
+      reg_write(RegPatience, 32'(CfgPatienceReset));
       bring_up();
       source = node_tile_of[corners[0]];
       destination = node_tile_of[far_node];
