@@ -646,7 +646,7 @@ Proof tasks
      - Mode
      - Result
    * - ``credit``
-     - ``smtbmc yices``
+     - ``smtbmc bitwuzla``
      - ``prove``, k-induction with k = 2
      - Full proof
    * - ``packet``
@@ -720,6 +720,12 @@ with the credit not yet folded into the registered grantable flag, they
 took 292 s, 245 s and 107 s. These are not comparable with the table above,
 which was measured under lighter load, but both tasks have grown by more
 than the load explains.
+
+The ``credit`` task runs on bitwuzla. A change of the harness that only
+replaced an indexed write of the per-VC flit count by a loop over the VCs
+made the yices induction run past the 1,200 s time-out of the runner, and
+it still ran past ten minutes with the indexed write restored. The same task
+on bitwuzla was proved in 158 s on an otherwise idle core.
 
 The credit proof is inductive with these invariants, which the ``credit``
 task asserts and the ``packet`` task assumes:

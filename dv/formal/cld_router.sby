@@ -9,7 +9,7 @@ packet: mode bmc
 packet: depth 6
 
 [engines]
-credit: smtbmc yices
+credit: smtbmc bitwuzla
 packet: abc bmc3
 
 [script]
