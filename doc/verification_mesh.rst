@@ -1604,7 +1604,9 @@ mean latency of 54.5 cycles and a 99th percentile of 153,
 ``openloop_knee_patience_16_seed2`` is saturated at 0.23). A patience of 24
 does worse at 0.23 than 16, with 39.3% of the packets falling back against
 31.9%. With backlogged sources patience 16 accepts 0.187 against 0.176 with
-patience 8. The latency at 0.22 shows no trend with the patience.
+patience 8. The latency at 0.22 shows no trend with the patience. The
+reset value of PATIENCE is 16 for these reasons. The other figures of this
+section were measured with ``+patience=8`` and were not run again at 16.
 
 Route balance and port selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
