@@ -317,4 +317,9 @@ done
 echo "known issues: $xfailed failing as listed, $xpassed now passing"
 [ ${#failures[@]} -eq 0 ] || printf 'failed: %s\n' "${failures[@]}"
 echo "$passed passed, $failed failed"
+# Fail a run that matched no test, such as a misspelt TEST_ONLY
+if [ $((passed + xfailed + xpassed + failed)) -eq 0 ]; then
+  echo "[FAIL] no test ran"
+  exit 1
+fi
 [ "$failed" -eq 0 ]
