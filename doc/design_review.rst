@@ -446,7 +446,7 @@ and the specification and no RTL.
        strictly fall along any chain of waiting packets, and a packet of at
        most five flits never holds two full buffers, so no chain closes
        (:doc:`router`, VC allocation).
-     - The message model of the rule (``make model``),
+     - The reuse model (``make model``, :doc:`router_model`),
        ``router/stream_adaptive`` and ``router/stream_rsp_adaptive`` (one
        adaptive stream at 0.8 flit per cycle), ``router/adaptive_reuse``
        (a grant by report)
@@ -489,7 +489,7 @@ and the specification and no RTL.
      - low
      - The model uses every packet length from one flit to the buffer depth
        plus one, and the mesh tests mix packet lengths under overload.
-     - The three variants of the message model (``make model``),
+     - The variants of the reuse model (``make model``),
        ``mesh/small_adaptive_ring``, ``mesh/small_adaptive_ring_three_hops``
        and ``mesh_default/adaptive_ring_region``, and the mixed-length
        overload runs ``mesh/small_overload`` and
