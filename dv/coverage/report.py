@@ -66,9 +66,10 @@ def missing_data(build):
     missing = []
     for bench in covered_benches():
         outcome = results(build, bench)
-        for name, _ in test_list(bench):
+        for name, expected in test_list(bench):
             data = f"{build}/{bench}/coverage/tests/{name}.dat"
-            if name not in outcome or not os.path.isfile(data):
+            # A known failing test stops early and need not leave data
+            if name not in outcome or (expected and not os.path.isfile(data)):
                 missing.append(bench)
                 break
     return missing
@@ -85,7 +86,7 @@ def merge(build, work):
             data = f"{build}/{bench}/coverage/tests/{name}.dat"
             if state not in ("passed", "xfailed", "xpassed") or (expected and state != "passed"):
                 problems.append(f"{bench}/{name} {state}")
-            elif not os.path.isfile(data):
+            elif expected and not os.path.isfile(data):
                 problems.append(f"{bench}/{name} wrote no coverage data")
             elif state == "passed":
                 files.append(data)
