@@ -693,24 +693,27 @@ of the read-data crossing through its multiplexer to the tile-side port at
 40% of the tile cycle, and its worst hold path lay inside a pointer
 synchronizer. The crossing paths held to one destination period had
 +335.6 ps. The worst setup path of ``cld_ni_init_tile`` ran from a tile AXI
-input to the burst record. ``cld_ni_stream_tile`` has a set-up that has not
-been run.
+input to the burst record. ``cld_ni_stream_tile`` (37,130 cells) met setup by +194.1 ps at the slow
+corner after global routing, and its first detailed-routing pass left 6,434
+violations after 66 minutes on two threads, at 11 GB, before the run was
+stopped in its second pass. ``cld_syn_ni_init_cross`` (32,590 cells) met setup
+by +32.2 ps after global routing and was stopped before detailed routing.
 
 Detailed routing ran with one thread on a core that other jobs shared. It
 peaked at 8.5 GB for ``cld_ni_rob_read``, 5.8 GB for ``cld_targ_inject``
 and more than 7 GB for ``cld_ni_init_tile``.
 
-The memory gate-level netlist has 488,223 cells (73,355 um2, four
-``fakeram7_64x256``) and took 21 minutes to synthesize on one core of a
-loaded machine. In Icarus it ran 142 network cycles in about three minutes.
+The figures below are from ``make gate`` on the RTL with adaptive VC reuse.
+The memory gate-level netlist has 498,413 cells (73,790 um2, four
+``fakeram7_64x256``). In Icarus it ran 142 network cycles in about three minutes.
 ``make gate-mem`` passes: every checked output was known in every cycle from
 the end of reset, BREADY and RREADY included while the region model drove
 unknown IDs, and the register write and read-back and the tile write and
 read-back through the region port passed.
 
-The stream gate-level netlist has 478,792 cells (78,500 um2, eight
-``fakeram7_64x256``) and took 14 minutes to synthesize under the same
-conditions. In Icarus it ran 166 network cycles in about two minutes. ``make
+The stream gate-level netlist has 484,665 cells (78,769 um2, eight
+``fakeram7_64x256``). Both took 34 minutes to synthesize and run on two
+cores. In Icarus it ran 166 network cycles in about two minutes. ``make
 gate-stream`` passes: every checked output was known in every cycle from the
 end of reset, the register write and read-back passed, and both frames
 arrived whole and in order with the expected TID, TDEST, TKEEP and TLAST.

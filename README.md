@@ -249,12 +249,11 @@ what was not run is in `doc/known_issues.rst`.
 initiator, one region wrapper, the configuration block) and the smallest
 stream build (one router, one stream interface, one stream region wrapper
 with one access point, the configuration block) and runs each netlist in
-Icarus from unknown state. Both pass on the RTL without the reset-stage
-gate and before adaptive VC reuse, which was not run through `make gate`.
-The memory netlist (488,223 cells) leaves reset with every checked control output
+Icarus from unknown state. Both pass on the current RTL. The memory netlist
+(498,413 cells) leaves reset with every checked control output
 known, writes and reads back one register, and writes and reads one tile
 address through the region port (`make gate-mem`). The stream netlist
-(478,792 cells) does the same register check and carries one frame from a
+(484,665 cells) does the same register check and carries one frame from a
 tile port to an access point and one back (`make gate-stream`).
 
 `make formal` proves by k-induction that one router, with every port, all
