@@ -129,35 +129,53 @@ or a simulation without ``PASS`` at its end.
      - Processor
    * - ``formal_mesh/cld_mesh``
      - ``abc bmc3``, depth 6
-     - 382 s
-     - 416 s
+     - 415 s
+     - 446 s
    * - ``formal/cld_router/credit``
-     - ``smtbmc yices``, k-induction, full proof
-     - 119 s
-     - 107 s
+     - ``smtbmc bitwuzla``, k-induction, full proof
+     - 101 s
+     - 91 s
    * - ``formal/cld_router/packet``
      - ``abc bmc3``, depth 6, credit properties assumed
-     - 130 s
-     - 124 s
+     - 185 s
+     - 175 s
+   * - ``formal_iface/cld_rob/read, read_ids, write, reach``
+     - as in the reorder buffer section
+     - 75 s
+     - 63 s
+   * - ``formal_iface/cld_stream_rx/window, order, reach``
+     - as in the stream receiver section
+     - 53 s
+     - 52 s
+   * - ``formal_units (seven tasks)``
+     - ``smtbmc bitwuzla``, k-induction, full proofs
+     - 73 s
+     - 71 s
    * - ``formal_mesh/sim/cld_mesh_formal_tb``
      - Verilator, router library
-     - 131 s
-     - 132 s
+     - 155 s
+     - 141 s
    * - ``formal/sim/cld_router_formal_tb``
      - Verilator
-     - 70 s
-     - 64 s
+     - 66 s
+     - 87 s
+   * - ``formal_iface/sim (two harnesses)``
+     - Verilator
+     - 45 s
+     - 33 s
+   * - ``formal_units/sim/cld_units_formal_tb``
+     - Verilator
+     - 67 s
+     - 72 s
 
 These times come from one ``.ci/run`` on two otherwise idle cores
-(``taskset -c 0,1``), in which ``make formal`` took 477 s as a whole. That
-run was made before adaptive VC reuse and before the unit lemmas, and
-``.ci/run`` has not been run since. The router, mesh and unit sections give
-the times measured after those changes. The
-runner starts the mesh proof first, because it is the longest job. The
+(``taskset -c 0,1``), in which ``make formal`` took 629 s as a whole and
+passed all 22 jobs. The runner starts the mesh proof first, because it is
+the longest job. The
 processor time of a simulation includes its build, and that of the mesh
-simulation includes the router library of the harness. In the run before,
-with the router packet task still asserting the credit properties, the
-stage took 734 s while two layout runs used other cores.
+simulation includes the router library of the harness. The same stage took
+477 s in the run before adaptive VC reuse, the unit lemmas and the new
+interface tasks.
 The interface proof tasks changed after that run, so their rows are left
 out here. Their times are given under Interface ordering proofs.
 
