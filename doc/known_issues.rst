@@ -45,17 +45,18 @@ Missed targets
   and are not given for the current router: the allocation loss, which takes
   an adaptive VC as grantable only with four credits back, and the adaptive
   VC hold time, which only counts packets whose VC drained.
-- ``.ci/run`` takes 35 minutes (2,077 s) on two otherwise idle cores
-  (``taskset -c 0,1``), against the 30 minutes aimed at. The test stage takes
-  1,073 s of it, the proofs and their harness simulations 477 s, the mutants
-  286 s and the Verilator lint of the two 8x8 builds 208 s. Three rounds of
-  changes cut the run from 65 minutes, and what remains is bound by
-  processor time: the 3x3 mesh proof (416 s, about half of it in the AIG
-  export that SymbiYosys adds for the abc engine), the single-threaded lint
-  of each 8x8 build, the builds of the top-level testbenches (74 to 192 s of
-  processor time each) and the table loads through the register bus, which
-  take most of the cycles of the 8x8 top-level tests. About 4 s of each 8x8
-  top-level test goes to the C model's topology functions.
+- ``.ci/run`` takes 48 minutes (2,902 s) on two cores (``taskset -c 0,1``),
+  against the 30 minutes aimed at. The test stage takes 1,534 s of it, the
+  proofs and their harness simulations 629 s, the Verilator lint of the two
+  8x8 builds 338 s and the mutants 287 s. The run before adaptive VC reuse
+  took 2,077 s. The reuse tests of the router and mesh benches, the unit
+  lemmas and the new interface proof tasks added about 14 minutes. What
+  remains is bound by processor time: the 3x3 mesh proof (446 s), the
+  single-threaded lint of each 8x8 build, the builds of the top-level
+  testbenches (88 to 185 s of processor time each) and the table loads
+  through the register bus, which take most of the cycles of the 8x8
+  top-level tests. About 4 s of each 8x8 top-level test goes to the C
+  model's topology functions.
 
 Targets not yet measured
 ------------------------
