@@ -287,7 +287,6 @@ module cld_router_formal
   // A router link reports a head only after it has arrived and while it is unreported, and
   // at the latest with the credit of its packet's tail, which is the credit that empties the
   // VC once the tail has arrived. Other links send no reports.
-  localparam int unsigned ClassVcs = 3;
 
   logic [NumPorts-1:0][NumClasses-1:0] down_unreported_q;
   logic [NumPorts-1:0][NumClasses-1:0] tail_credit;

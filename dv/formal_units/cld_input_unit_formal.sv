@@ -259,7 +259,6 @@ module cld_input_unit_formal
   end
 
   // Follow the allocation report of the packet on each adaptive VC
-  localparam int unsigned ClassVcs = 3;
 
   logic [NumClasses-1:0] reported_q;
   logic [NumClasses-1:0] tail_credit;

@@ -29,7 +29,6 @@ module cld_vc_alloc_formal
 );
 
   localparam int unsigned LevelWidth = CreditWidth;
-  localparam int unsigned ClassVcs = 3;
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
 
   logic        [NUM_PORTS-1:0][NumVcs-1:0]                  gnt;

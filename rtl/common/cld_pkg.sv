@@ -34,6 +34,7 @@ package cld_pkg;
   localparam logic [VcWidth-1:0] VcRspAdaptive = 3'd4;
   localparam logic [VcWidth-1:0] VcRspExpress = 3'd5;
   localparam int unsigned NumClasses = 2;
+  localparam int unsigned ClassVcs = NumVcs / NumClasses;
 
   // Flit and bus widths of the shipped builds
   localparam int unsigned FlitWidth = 256;

@@ -49,7 +49,6 @@ module cld_input_unit
 );
 
   localparam int unsigned LevelWidth = $clog2(VcDepth + 1);
-  localparam int unsigned ClassVcs = 3;
   localparam int unsigned PortCodes = 2 ** PortWidth;
 
   typedef enum logic [1:0] {

@@ -36,7 +36,6 @@ module cld_vc_alloc
     output logic                                              idle_o
 );
 
-  localparam int unsigned ClassVcs = 3;
   localparam int unsigned OutVcs = NUM_PORTS * NumVcs;
   localparam logic [CreditWidth-1:0] FullCredit = CreditWidth'(VcDepth);
 
