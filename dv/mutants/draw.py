@@ -61,6 +61,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--first", type=int, default=1, help="number of the first new row")
     parser.add_argument("--tests", required=True, help="file: unit folder prefix, tab, test")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
@@ -75,7 +76,7 @@ def main():
     picked = control[:args.count // 2] + data[:args.count - args.count // 2]
 
     print("id\tunit_file\tline\toperator\told\tnew\ttest\tkind")
-    for index, (path, number, text, ops, is_control) in enumerate(picked, 1):
+    for index, (path, number, text, ops, is_control) in enumerate(picked, args.first):
         name, pattern, replacement = ops[int(shuf([str(i) for i in range(len(ops))],
                                                    args.seed + index)[0])]
         new = re.sub(pattern, replacement, text, count=1)

@@ -8,6 +8,21 @@ fixed list of operators. The table was committed before any run. A row leaves
 it only if it does not build or its line is gone, and later draws only add
 rows.
 
+Rows M42 to M51 come from one later draw of ten rows, made with the default
+seed over the router units, the configuration tree stage, the node status
+combiner and the reset release stage:
+
+```sh
+dv/mutants/draw.py --seed 2026 --count 10 --first 42 --tests dv/mutants/tests.tsv \
+  rtl/router/cld_input_unit.sv rtl/router/cld_route.sv rtl/router/cld_vc_alloc.sv \
+  rtl/router/cld_sw_alloc_xbar.sv rtl/router/cld_router.sv rtl/top/cld_cfg_stage.sv \
+  rtl/top/cld_node_status.sv rtl/common/cld_rst_stage.sv
+```
+
+Of the 244 candidate lines in those files, 15 lie in the three
+configuration and reset files, and all ten drawn lines fell in the router
+units.
+
 `make mutants` runs every row whose file or folder is listed in
 `enabled.txt`. A row is killed when its test fails, including by the
 testbench's cycle watchdog or an assertion. A build error or a wall-clock
