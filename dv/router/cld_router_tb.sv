@@ -128,6 +128,52 @@ module cld_router_tb;
       .route_err_o(route_err)
   );
 
+  // Route unit of the reduced layout build
+  // It sits beside the router with its own table bus and flit inputs, which only the
+  // reduced_table test drives, because the table size is fixed at build time.
+  localparam int unsigned ReducedNodes = 4;
+
+  cld_cfgbus_req_t reduced_cfg_req;
+  cld_cfgbus_rsp_t reduced_cfg_rsp;
+  logic [MaxNodes-1:0] reduced_dest_valid;
+  cld_flit_t [NumPorts-1:0] reduced_flit;
+  cld_route_t [NumPorts-1:0] reduced_route;
+  cld_endpoint_t [NumPorts-1:0] reduced_next_dst;
+  cld_port_t [NumPorts-1:0] reduced_next_port;
+  logic [NumPorts-1:0] reduced_next_rsp;
+  cld_route_t [NumPorts-1:0] reduced_next_route;
+
+  cld_route #(
+      .CFG(CFG),
+      .flit_t(cld_flit_t),
+      .TABLE_NODES(ReducedNodes)
+  ) reduced_route_unit (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .node_id_i(node_id),
+      .port_present_i(present),
+      .port_region_i(region),
+      .cfg_req_i(reduced_cfg_req),
+      .cfg_rsp_o(reduced_cfg_rsp),
+      .dest_valid_o(reduced_dest_valid),
+      .in_flit_i(reduced_flit),
+      .in_route_o(reduced_route),
+      .next_dst_i(reduced_next_dst),
+      .next_port_i(reduced_next_port),
+      .next_rsp_i(reduced_next_rsp),
+      .next_due_i('0),
+      .next_route_o(reduced_next_route),
+      .head_i('0),
+      .head_route_i('0),
+      .wait_count_i('0),
+      .out_ready_i('0),
+      .out_credit_i('0),
+      .req_valid_o(),
+      .req_port_o(),
+      .req_vc_o(),
+      .urgency_o()
+  );
+
   // Testbench state
 
   string test_name;
@@ -2621,6 +2667,175 @@ module cld_router_tb;
     if (sunk_count == 0) fail("no packet was sunk");
   endtask
 
+  // One access to the reduced route unit, answered at the next falling edge
+  task automatic reduced_access(bit write, int node, int dest, logic [RegWidth-1:0] wdata,
+                                output cld_cfgbus_rsp_t rsp);
+    reduced_cfg_req = '0;
+    reduced_cfg_req.valid = 1'b1;
+    reduced_cfg_req.write = write;
+    reduced_cfg_req.node = cld_node_t'(node);
+    reduced_cfg_req.offset = CfgOffsetWidth'(dest * 4);
+    reduced_cfg_req.wdata = wdata;
+    reduced_cfg_req.patience = patience;
+    @(negedge clk);
+    rsp = reduced_cfg_rsp;
+    reduced_cfg_req.valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Expected route of a head from a table entry, or of the zero entry past the table
+  function automatic cld_route_t reduced_expect(cld_table_entry_t entry, int dest, bit response,
+                                                bit check_ports);
+    cld_route_t route;
+    route = '0;
+    if (dest >= int'(ReducedNodes)) entry = '0;
+    route.unroutable = !entry_valid(entry, response);
+    route.adaptive = entry.adaptive;
+    route.escape = cld_port_t'(entry_escape(entry, response));
+    if (check_ports) begin
+      if (!is_link_port(int'(route.escape))) route.unroutable = 1'b1;
+      for (int d = 0; d < NumDirs; d++)
+      if (entry.adaptive[d] && !is_link_port(d)) route.unroutable = 1'b1;
+    end
+    return route;
+  endfunction
+
+  // Write every destination of a four-entry table and its neighbour copies, then check
+  // the answers, the valid flags and the routes of every destination
+  task automatic test_reduced_table();
+    cld_table_entry_t own[MaxNodes];
+    cld_table_entry_t copy[NumDirs][MaxNodes];
+    cld_table_entry_t entry;
+    cld_cfgbus_rsp_t rsp;
+    cld_route_t seen;
+    cld_route_t expected;
+    cld_flit_t flit;
+    int next_node;
+    int checked;
+    reduced_flit = '0;
+    reduced_next_dst = '0;
+    reduced_next_port = '0;
+    reduced_next_rsp = '0;
+
+    // Write own entries and neighbour copies for all destinations
+    $display("[%0d] reduced table of %0d entries: write all %0d destinations", cycle, ReducedNodes,
+             MaxNodes);
+    for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+      own[dest] = routable_entry();
+      reduced_access(1'b1, node_id, dest, {20'h0, own[dest]}, rsp);
+      if (rsp.ack !== 1'b1 || rsp.err !== 1'b0)
+        fail($sformatf("reduced table write of destination %0d not acknowledged", dest));
+    end
+    for (int d = 0; d < NumDirs; d++) begin
+      next_node = neighbour(CFG, int'(node_id), d);
+      if (!is_link_port(d) || next_node < 0) continue;
+      for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+        copy[d][dest] = cld_table_entry_t'(next_random());
+        reduced_access(1'b1, next_node, dest, {20'h0, copy[d][dest]}, rsp);
+        if (rsp.ack !== 1'b0) fail($sformatf("reduced copy write of node %0d answered", next_node));
+      end
+    end
+
+    // Read back, zero past the table
+    $display("[%0d] read back every destination", cycle);
+    for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+      entry = dest < int'(ReducedNodes) ? own[dest] : '0;
+      reduced_access(1'b0, node_id, dest, '0, rsp);
+      if (rsp.ack !== 1'b1 || rsp.rdata !== RegWidth'(entry))
+        fail($sformatf(
+             "reduced table read of destination %0d: ack %b data %h, expected %h",
+             dest,
+             rsp.ack,
+             rsp.rdata,
+             entry
+             ));
+    end
+
+    // Check the destination valid flags
+    for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+      entry = dest < int'(ReducedNodes) ? own[dest] : '0;
+      if (reduced_dest_valid[dest] !== entry.req_valid)
+        fail($sformatf(
+             "reduced destination %0d valid flag %b, expected %b",
+             dest,
+             reduced_dest_valid[dest],
+             entry.req_valid
+             ));
+    end
+
+    // Resolve a local head to every destination in both classes
+    $display("[%0d] resolve local heads to every destination", cycle);
+    checked = 0;
+    for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+      if (dest == int'(node_id)) continue;
+      for (int response = 0; response < 2; response++) begin
+        flit = '0;
+        flit.valid = 1'b1;
+        flit.head = 1'b1;
+        flit.vc = class_vc(response[0], 0);
+        flit.payload[EndpointWidth-1:0] = endpoint(dest, PortLocal);
+        reduced_flit[PortLocal] = flit;
+        #1;
+        seen = reduced_route[PortLocal];
+        expected = reduced_expect(own[dest], dest, response[0], 1'b1);
+        if (seen.unroutable !== expected.unroutable || seen.adaptive !== expected.adaptive ||
+            seen.escape !== expected.escape)
+          fail($sformatf(
+               "reduced route to node %0d class %0d: unroutable %b adaptive %b escape %0d, expected %b %b %0d",
+               dest,
+               response,
+               seen.unroutable,
+               seen.adaptive,
+               seen.escape,
+               expected.unroutable,
+               expected.adaptive,
+               expected.escape
+               ));
+        checked++;
+        @(negedge clk);
+      end
+    end
+    reduced_flit = '0;
+
+    // Look up every destination in each neighbour copy
+    $display("[%0d] look up every destination in the neighbour copies", cycle);
+    for (int d = 0; d < NumDirs; d++) begin
+      next_node = neighbour(CFG, int'(node_id), d);
+      if (!is_link_port(d) || next_node < 0) continue;
+      for (int dest = 0; dest < int'(MaxNodes); dest++) begin
+        if (dest == next_node) continue;
+        for (int response = 0; response < 2; response++) begin
+          reduced_next_port[PortLocal] = cld_port_t'(d);
+          reduced_next_dst[PortLocal]  = endpoint(dest, PortLocal);
+          reduced_next_rsp[PortLocal]  = response[0];
+          #1;
+          seen = reduced_next_route[PortLocal];
+          expected = reduced_expect(copy[d][dest], dest, response[0], 1'b0);
+          if (seen.unroutable !== expected.unroutable || seen.adaptive !== expected.adaptive ||
+              seen.escape !== expected.escape)
+            fail($sformatf(
+                 "reduced lookahead via port %0d to node %0d class %0d: unroutable %b adaptive %b escape %0d, expected %b %b %0d",
+                 d,
+                 dest,
+                 response,
+                 seen.unroutable,
+                 seen.adaptive,
+                 seen.escape,
+                 expected.unroutable,
+                 expected.adaptive,
+                 expected.escape
+                 ));
+          checked++;
+          @(negedge clk);
+        end
+      end
+    end
+    reduced_next_port = '0;
+    reduced_next_dst  = '0;
+    reduced_next_rsp  = '0;
+    $display("[%0d] %0d reduced routes checked", cycle, checked);
+  endtask
+
   // Drop flits on VC 6 and 7 and report each, one per cycle, behind a sunk head
   task automatic test_bad_vc(int total);
     int port;
@@ -3480,6 +3695,11 @@ module cld_router_tb;
         vc_flits[p][v] = 0;
       end
     end
+    reduced_cfg_req = '0;
+    reduced_flit = '0;
+    reduced_next_dst = '0;
+    reduced_next_port = '0;
+    reduced_next_rsp = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero_load";
     trace = $test$plusargs("trace");
     noise = $test$plusargs("noise");
@@ -3556,6 +3776,7 @@ module cld_router_tb;
       "reuse_kinds": test_reuse_kinds();
       "reuse_class_apart": test_reuse_class_apart();
       "unroutable": test_unroutable();
+      "reduced_table": test_reduced_table();
       "bad_vc": begin
         if (!$value$plusargs("packets=%d", count)) count = 1500;
         test_bad_vc(count);
