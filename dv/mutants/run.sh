@@ -14,7 +14,7 @@ source "$(dirname "$0")/../common/build.sh"
 # Run one row; print one result line
 run_row() {
   local id=$1 file=$2 line=$3 op=$4 old=$5 new=$6 test=$7 waiver=${9:-}
-  local work="$root/$id" tb=${test%%/*} name=${test#*/} output start=$SECONDS took
+  local work="$root/$id" tb=${test%%/*} name=${test#*/} output start=$SECONDS took seen
   if [ -n "${MUTANT_ONLY:-}" ] && ! grep -qw "$id" <<<"$MUTANT_ONLY"; then
     return
   fi
@@ -51,7 +51,9 @@ run_row() {
   elif grep -q "^0 passed, 0 failed" <<<"$output"; then
     echo "[BROKEN] $id: test $test not found"
   elif grep -q "^0 passed, [1-9]" <<<"$output"; then
-    echo "[killed] $id $op $file:$line by $test ($took)"
+    # Name the first failure that the test printed
+    seen=$(grep -m 1 -E "ERROR|%Error|FAIL" "$work/build/$tb/$name.log" 2>/dev/null | cut -c 1-160)
+    echo "[killed] $id $op $file:$line by $test ($took): ${seen:-no failure line in the test log}"
   elif [ -n "$waiver" ]; then
     echo "[waived] $id $op $file:$line survives: $waiver ($took)"
   else
