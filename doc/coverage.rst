@@ -145,3 +145,150 @@ memory and most of them counted as hit. Each passing test of those
 testbenches now writes its data just before ``$finish``
 (``dv/common/cld_coverage.cpp``), and the instrumented and uninstrumented
 builds of ``top_small`` then give the same count at every RTL point.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the sources and runs the one test that the row names on that copy. A row is
+killed when the test fails, by its own checks, an assertion or the cycle
+watchdog. A build error or a wall-clock time-out counts as broken, not as a
+kill. The drawing rules, the enabled units and the waiver limit are given in
+``dv/mutants/README.md``. For every killed row the run prints the first
+failure line of the test log.
+
+Router rows M42 to M51
+~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M42 to M51 come from one draw of ten rows over the five router units,
+the configuration tree stage, the node status combiner and the reset release
+stage. All ten drawn lines lie in ``cld_input_unit`` and ``cld_route``. The
+results below are from one run of the ten rows on two cores
+(``MUTANT_ONLY="M42 M43 M44 M45 M46 M47 M48 M49 M50 M51" taskset -c 0,1 make
+mutants``).
+
+.. list-table:: Router mutant rows M42 to M51
+   :header-rows: 1
+   :widths: 7 15 7 30 15 26
+
+   * - Row
+     - Unit
+     - Line
+     - Fault
+     - Killing test
+     - Seen failure
+   * - M42
+     - ``cld_input_unit``
+     - 466
+     - ``&&`` to ``||`` in the body-without-open-packet check
+     - ``random``
+     - Assertion: body flit arrived with no packet open on its VC
+   * - M43
+     - ``cld_input_unit``
+     - 465
+     - ``&&`` to ``||`` in the head-into-open-packet check
+     - ``random``
+     - Assertion: head flit interleaved into an open packet
+   * - M44
+     - ``cld_input_unit``
+     - 491
+     - ``==`` to ``!=`` in the decoded input VC check
+     - ``random``
+     - Assertion: decoded input VC differs from the input register
+   * - M45
+     - ``cld_route``
+     - 113
+     - ``==`` to ``!=`` on the node of a neighbour copy write
+     - ``random``
+     - Testbench: a head leaves with ports that differ from the
+       neighbour's entry
+   * - M46
+     - ``cld_input_unit``
+     - 99
+     - Reset value of the input register's head bit, 0 to 1
+     - none (waived)
+     - Survives ``random``, ``reset`` and ``reset_traffic``
+   * - M47
+     - ``cld_route``
+     - 138
+     - ``<`` to ``<=`` on the entries that drive ``dest_valid_o``
+     - none
+     - Survives ``random`` and ``reduced_table``
+   * - M48
+     - ``cld_route``
+     - 162
+     - ``==`` to ``!=`` on the ports that take their route from the own
+       table
+     - ``random``
+     - Testbench: a head from a router link leaves with a schedule stamp
+       that is not its own advanced by three
+   * - M49
+     - ``cld_route``
+     - 160
+     - ``<`` to ``<=`` on the destinations held in the own table
+     - ``reduced_table``
+     - Testbench: a local head to node 4 resolves as routable through
+       entry 0
+   * - M50
+     - ``cld_route``
+     - 184
+     - ``&&`` to ``||`` in the escape port check
+     - ``unroutable``
+     - Assertion: head left by a port its loaded entry does not allow
+   * - M51
+     - ``cld_input_unit``
+     - 235
+     - Reset value of the buffered-front flag, 0 to 1
+     - ``random``
+     - Assertion: front control differs from the buffer entry
+
+Four rows survived the bench's random test. M50 only differs when an entry
+names an ejection port as the escape port of a destination elsewhere, which
+the random tables never do, and ``unroutable`` loads such entries. M47 and
+M49 only differ when the table holds fewer entries than there are nodes,
+which only the reduced layout build does. The ``reduced_table`` test was
+written for them.
+
+M46 is waived. Every reader of the head bit also takes the input register's
+valid bit, which resets to zero, and the first clock edge after reset
+overwrites the head bit, so nothing at the router's ports or in its
+assertions can see the change. This was argued from the source and checked
+with three tests, not proved with eqy, because the input unit's own front
+output does differ while in reset. With M28 this is the second waived row,
+the most the table allows.
+
+M47 survives, so ``make mutants`` fails on it. With 64 entries the mutant
+elaborates to the same logic as the source. With four entries, as in the
+reduced layout build and the ``reduced_table`` route unit, it drives one
+``dest_valid_o`` bit from the entry one past the table. Verilator warns
+(``SELRANGE``) and reads the select as zero, which is what the bit holds
+without the fault, so no simulation can tell the two apart. Slang rejects
+the same select as an error, so the reduced layout build would fail to
+elaborate, and a build error is not a kill. No test kills the row and no
+waiver is left for it.
+
+One run of the ten rows took 1,046 s on two cores and 1,234 s of processor
+time, on a machine that other jobs kept busy, against 287 s for the 30 rows
+before them. Every row rebuilds the router testbench. M43, M47 and M48, whose
+change reaches the largest generated files, took about 245 s of processor
+time each, and the other rows 59 to 87 s. The tests themselves take about a
+second. Compiling the rebuilt files at ``-O0`` instead of ``-O1`` took M48
+from 248 s to 135 s of processor time, and is not yet used by ``make
+mutants``.
+
+.. list-table:: Router tests written for the mutant rows
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``reduced_table``, ``reduced_table_edge``
+     - A ``cld_route`` built with four table entries sits beside the router
+       at node 45 or 8, with a table bus and flit inputs of its own. The
+       test writes all 64 destinations of its own table and of each
+       neighbour copy, then expects every read to be acknowledged with the
+       entry for destinations 0 to 3 and with zero past them,
+       ``dest_valid_o`` to follow the request valid bits of the four
+       entries and be low above them, and the route of a local head and
+       the lookahead through each neighbour copy, in both classes, to follow
+       the entry, or to be unroutable past the table.
