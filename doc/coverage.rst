@@ -282,9 +282,10 @@ mutants``.
 
    * - Test
      - What it checks
-   * - ``reduced_table``, ``reduced_table_edge``
+   * - ``reduced_table``, ``reduced_table_edge``,
+       ``reduced_table_access_point``
      - A ``cld_route`` built with four table entries sits beside the router
-       at node 45 or 8, with a table bus and flit inputs of its own. The
+       at node 45, 8 or 29, with a table bus and flit inputs of its own. The
        test writes all 64 destinations of its own table and of each
        neighbour copy, then expects every read to be acknowledged with the
        entry for destinations 0 to 3 and with zero past them,
