@@ -200,7 +200,7 @@ mutants``).
      - 113
      - ``==`` to ``!=`` on the node of a neighbour copy write
      - ``random``
-     - Testbench: a head leaves with ports that differ from the
+     - Testbench: a head carries a next-hop route that differs from the
        neighbour's entry
    * - M46
      - ``cld_input_unit``
@@ -244,7 +244,7 @@ mutants``).
 
 Four rows survived the bench's random test. M50 only differs when an entry
 names an ejection port as the escape port of a destination elsewhere, which
-the random tables never do, and ``unroutable`` loads such entries. M47 and
+the tables of ``random`` never do, and ``unroutable`` loads such entries. M47 and
 M49 only differ when the table holds fewer entries than there are nodes,
 which only the reduced layout build does. The ``reduced_table`` test was
 written for them.
