@@ -291,6 +291,23 @@ in its 64 slots.
        refused and leave it unchanged. Under DRAIN the two windows are then
        moved and grown to 16 and 32 slots in mid-sequence, traffic resumes,
        and every frame must arrive and the sequence numbers match the model.
+   * - ``transit_refused``
+     - Tile (1,0) receives from three misprogrammed flows whose receive
+       contexts are disabled, best-effort from tiles (0,1) and (3,0) and
+       express from tile (0,2) with its bucket near the link rate, and from
+       one good flow from tile (0,0). Transit flows from tile (0,3) to tile
+       (2,0) and from tile (3,1) to tile (0,0) pass through router (1,0) from
+       both sides. Each transit flow sends ``+count`` frames of one to eight
+       beats, first without the refused traffic and then 2,000 cycles after
+       it has started. Every transit frame must be delivered within
+       ``+bound`` network cycles (1,000) of its first beat, which the test
+       checks in every cycle. A probe on the ejection links counts the
+       credits the tile holds on each request VC, and the tile must hold all
+       four on the express VC and on both best-effort VCs at once, so that a
+       packet for the tile waits in the router behind refused packets. All
+       refused packets must be credited, so that DRAINED reads 1 within 100
+       reads, and the sequence numbers must match the model. The cycle
+       watchdog stays armed.
 
 .. list-table:: Default configuration (``dv/top_stream``)
    :header-rows: 1
@@ -338,6 +355,9 @@ Cover points
      - ``flow_pass``
    * - A receive window moves and changes size in mid-sequence under drain
      - ``move_window``
+   * - Transit packets pass a router whose tile holds every request buffer
+       with refused packets
+     - ``transit_refused``
 
 Limits
 ------
@@ -416,9 +436,23 @@ overflow. That failure shows that the sweep reaches the same-cycle case.
      - passes
      - 16.00 bytes per tile cycle (100% of the tile port), tile (0,0) to
        tile (3,3), six hops
+   * - ``transit_refused``
+     - passes
+     - Worst transit frame 59 cycles without the refused traffic and 366
+       cycles with it, against the bound of 1,000. Router (1,0) had no
+       credit left on both best-effort request VCs of its ejection link in
+       782 cycles, at most 20 in a row, and the tile held all four credits
+       of the express VC too. DRAINED read 1 on the second read
    * - every other test
      - passes
      -
+
+``transit_refused`` was also run with seeds 2 and 3 and 600 frames per
+transit flow, outside the list. The worst transit frames took 390 and 394
+cycles (56 and 55 without the refused traffic), and both best-effort VCs
+were out of credit in 2,134 and 2,196 cycles. These runs measure the wait
+under this traffic only and do not prove the bound in general. No planted
+fault was run against the test.
 
 The default build passes both tests with seed 1. ``smoke`` finishes in 8
 seconds of simulation, and ``bandwidth`` delivers 16.00 bytes per tile cycle

@@ -170,6 +170,16 @@ module cld_top_stream_tb;
   assign apb_req = apb_if.req;
   assign apb_if.rsp = apb_rsp;
 
+  // Follow the credits of every ejection link
+  bind cld_mesh cld_ejection_probe #(
+      .CFG(CFG)
+  ) u_ejection_probe (
+      .clk_i(clk_i),
+      .node_rst_ni(node_rst_ni),
+      .local_out_flit_o(local_out_flit_o),
+      .local_out_credit_i(local_out_credit_i)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog and progress
 
@@ -1929,6 +1939,187 @@ module cld_top_stream_tb;
       wait_delivered();
     endtask
 
+
+    // ---------------------------------------------------------------------------
+    // Transit traffic through the router of a receiver that holds refused packets
+
+    bit feeding;
+
+    // Keep a sender offering frames of one to four beats until feeding stops
+    task automatic feed(int source, int destination);
+      while (feeding) begin
+        if (txs[source].queue.size() < 2)
+          txs[source].send(make_frame(source, destination, 1 + int'(rng.below(4))));
+        @(posedge clk_tile);
+      end
+    endtask
+
+    // Send frames on each transit flow and time every frame from its first beat
+    // taken to its last beat delivered; each transit destination takes only its own flow
+    task automatic time_transit(int sources[$], int destinations[$], int frames, longint bound,
+                                output longint worst, output int late);
+      cld_frame sent[$];
+      int flow_of[$];
+      longint started_at[$];
+      int next_done[$];
+      int first_received[$];
+      int done;
+      int total;
+      longint latency;
+      worst = 0;
+      late = 0;
+      done = 0;
+      total = frames * sources.size();
+      foreach (sources[f]) begin
+        next_done.push_back(0);
+        first_received.push_back(rxs[destinations[f]].frames_received);
+      end
+      fork
+        begin
+          for (int i = 0; i < frames; i++) begin
+            foreach (sources[f]) begin
+              cld_frame frame;
+              frame = make_frame(sources[f], destinations[f], 1 + int'(rng.below(8)));
+              sent.push_back(frame);
+              flow_of.push_back(f);
+              started_at.push_back(-1);
+              txs[sources[f]].send(frame);
+            end
+            repeat (2 + int'(rng.below(20))) @(posedge clk_tile);
+          end
+        end
+        begin
+          while (done < total) begin
+            @(posedge clk_noc);
+
+            // Stamp the frames whose first beat was taken
+            foreach (sent[i]) begin
+              if (started_at[i] < 0 && sent[i].started) started_at[i] = noc_cycle;
+            end
+
+            // Retire frames in order per flow as their destinations count them
+            foreach (sources[f]) begin
+              while (rxs[destinations[f]].frames_received - first_received[f] > next_done[f]) begin
+                int index;
+                int seen;
+                index = -1;
+                seen = 0;
+                foreach (sent[i]) begin
+                  if (flow_of[i] != f) continue;
+                  if (seen == next_done[f]) begin
+                    index = i;
+                    break;
+                  end
+                  seen++;
+                end
+                next_done[f]++;
+                done++;
+                if (index < 0 || started_at[index] < 0) continue;
+                latency = noc_cycle - started_at[index];
+                if (latency > worst) worst = latency;
+              end
+            end
+
+            // Fail a frame as soon as it passes the bound, delivered or not
+            foreach (sent[i]) begin
+              if (started_at[i] >= 0 && noc_cycle - started_at[i] == bound + 1) begin
+                int seen;
+                seen = 0;
+                for (int j = 0; j < i; j++) if (flow_of[j] == flow_of[i]) seen++;
+                if (seen >= next_done[flow_of[i]]) begin
+                  late++;
+                  if (late <= 5)
+                    report_error("test", $sformatf(
+                                 "transit frame %0d from endpoint %0d not delivered %0d cycles after its first beat",
+                                 sent[i].serial, sources[flow_of[i]], bound));
+                end
+              end
+            end
+          end
+        end
+      join
+    endtask
+
+    // A receiver holds refused packets on its request VCs while a good flow and
+    // transit traffic share its router
+    task automatic test_transit_refused(int frames, longint bound);
+      int receiver;
+      int good;
+      int refused_west;
+      int refused_east;
+      int refused_express;
+      int receiver_node;
+      int transit_sources[$];
+      int transit_destinations[$];
+      longint quiet_worst;
+      longint loaded_worst;
+      int late;
+      receiver = tile_at(1, 0);
+      receiver_node = tile_node_of[receiver];
+      good = tile_at(0, 0);
+      refused_west = tile_at(0, 1);
+      refused_east = tile_at(3, 0);
+      refused_express = tile_at(0, 2);
+      transit_sources = '{tile_at(0, 3), tile_at(3, 1)};
+      transit_destinations = '{tile_at(2, 0), tile_at(0, 0)};
+
+      // Program the flows, leaving the receive contexts of the refused ones disabled
+      connect(good, receiver, 16);
+      connect(refused_west, receiver, 8, 1'b0, 0, 1'b0);
+      connect(refused_east, receiver, 8, 1'b0, 0, 1'b0);
+      connect(refused_express, receiver, 8, 1'b1, 0, 1'b0);
+
+      // Let the express flow run near the link rate, so that its refusals can fill the express VC
+      reg_write(stream_reg(refused_express, int'(OffsetStreamCtrl)), 32'h1);
+      reg_write(stream_reg(refused_express, int'(OffsetStreamBucketRate)), 32'hff);
+      reg_write(stream_reg(refused_express, int'(OffsetStreamBucketDepth)), 32'hf);
+      foreach (transit_sources[f]) connect(transit_sources[f], transit_destinations[f], 16);
+      resume();
+      set_delays(0, 0);
+
+      step($sformatf("%0d frames on each transit flow through router %0d with no refused traffic",
+                     frames, receiver_node));
+      time_transit(transit_sources, transit_destinations, frames, bound, quiet_worst, late);
+      wait_delivered();
+      step($sformatf("worst transit frame without refused traffic: %0d cycles", quiet_worst));
+
+      step("three flows into the receiver refused, one good flow beside them");
+      cld_ejection_probe_pkg::clear();
+      feeding = 1'b1;
+      fork
+        feed(good, receiver);
+        feed(refused_west, receiver);
+        feed(refused_east, receiver);
+        feed(refused_express, receiver);
+      join_none
+      repeat (2000) @(posedge clk_noc);
+
+      step($sformatf("%0d frames on each transit flow with the refusals going on", frames));
+      time_transit(transit_sources, transit_destinations, frames, bound, loaded_worst, late);
+      feeding = 1'b0;
+      wait_delivered();
+      step($sformatf(
+           "worst transit frame with refused traffic: %0d cycles, bound %0d, %0d frames late",
+           loaded_worst, bound, late));
+      step($sformatf(
+           "ejection link of router %0d: most credits held %0d escape, %0d adaptive, %0d express; no credit left on both best-effort VCs in %0d cycles, longest run %0d",
+           receiver_node, cld_ejection_probe_pkg::held_most[receiver_node][VcReqEscape],
+           cld_ejection_probe_pkg::held_most[receiver_node][VcReqAdaptive],
+           cld_ejection_probe_pkg::held_most[receiver_node][VcReqExpress],
+           cld_ejection_probe_pkg::both_full_cycles[receiver_node],
+           cld_ejection_probe_pkg::longest_full[receiver_node]));
+      if (cld_ejection_probe_pkg::both_full_cycles[receiver_node] == 0)
+        report_error("test", "the receiver never held every buffer of both best-effort request VCs");
+      if (cld_ejection_probe_pkg::full_cycles[receiver_node][VcReqExpress] == 0)
+        report_error("test", "the receiver never held every buffer of the express request VC");
+      reg_check(stream_reg(receiver, int'(OffsetStreamStatus)), 32'h2, 32'h2, "SSTATUS");
+
+      step("DRAIN with every refused packet credited");
+      drain_within(100, "after refused packets");
+      check_sequences();
+      resume();
+    endtask
+
     // ---------------------------------------------------------------------------
     // Main sequence
 
@@ -1937,6 +2128,7 @@ module cld_top_stream_tb;
       int gap_pct;
       int stall_pct;
       int express_pct;
+      int bound;
       int sources[$];
       int plan_source[$];
       int plan_destination[$];
@@ -1953,6 +2145,7 @@ module cld_top_stream_tb;
       if (!$value$plusargs("express=%d", express_pct)) express_pct = 20;
       if (!$value$plusargs("tables=%s", tables)) tables = "adaptive";
       if (!$value$plusargs("empty_last=%d", empty_last_pct)) empty_last_pct = 0;
+      if (!$value$plusargs("bound=%d", bound)) bound = 1000;
       adaptive = (tables != "escape");
       trace = $test$plusargs("trace");
       cld_stream_trace(int'(trace));
@@ -2025,6 +2218,7 @@ module cld_top_stream_tb;
         "drain_rewrite": test_drain_rewrite();
         "bandwidth": test_bandwidth(3000, 8000);
         "flow_pass": test_flow_pass(count);
+        "transit_refused": test_transit_refused(count, longint'(bound));
         "move_window": test_move_window();
         "cfg_nodes": test_cfg_nodes();
         "cfg_drain": test_cfg_drain();

@@ -10,6 +10,8 @@ dv/common/cld_axis_if.sv
 dv/common/cld_tb_pkg.sv
 dv/common/cld_flight_monitor.sv
 dv/common/cld_axis_pkg.sv
+dv/top_stream/cld_ejection_probe_pkg.sv
+dv/top_stream/cld_ejection_probe.sv
 dv/top_stream/cld_top_stream_tb.sv
 dv/common/cld_coverage.cpp
 dv/model/cld_mem.c
