@@ -61,8 +61,10 @@ module cld_mesh_monitor
   int credit_count[Nodes][NumPorts][NumVcs];
   int credit_view[Nodes][NumPorts][NumVcs];
   longint hold_start[Nodes][NumPorts][NumVcs];
-  bit tail_sent[Nodes][NumPorts][NumVcs];
+  bit hold_open[Nodes][NumPorts][NumVcs];
+  int hold_flits[Nodes][NumPorts][NumVcs];
   longint tail_cycle[Nodes][NumPorts][NumVcs];
+  int tail_source[Nodes][NumPorts][NumVcs];
   cld_credit_t [Nodes-1:0][NumPorts-1:0] credit_delay[CreditDelay];
   history_t history[Nodes][NumPorts][HistoryDepth];
   int history_next[Nodes][NumPorts];
@@ -84,7 +86,18 @@ module cld_mesh_monitor
   longint hold_count;
   longint hold_sum;
   longint hold_after_tail_sum;
+  longint hold_by_report;
   longint hold_bins[HoldBins];
+  longint hold_count_at[MaxPacketFlits+1];
+  longint hold_sum_at[MaxPacketFlits+1];
+  longint hold_low_at[MaxPacketFlits+1];
+  longint hold_high_at[MaxPacketFlits+1];
+  longint hold_early_grants;
+
+  // Heads on the link in the cycle right after the tail before them on their
+  // output VC, from the same input VC as that tail or from another one
+  longint next_heads_same[3] = '{0, 0, 0};
+  longint next_heads_other[3] = '{0, 0, 0};
 
   // Checks and the worst express packet
   int mismatches = 0;
@@ -163,7 +176,9 @@ module cld_mesh_monitor
           holder[n][p][vc] = -1;
           credit_count[n][p][vc] = VcDepth;
           credit_view[n][p][vc] = VcDepth;
-          tail_sent[n][p][vc] = 1'b0;
+          hold_open[n][p][vc] = 1'b0;
+          tail_cycle[n][p][vc] = 0;
+          tail_source[n][p][vc] = -1;
         end
       end
     end
@@ -191,6 +206,14 @@ module cld_mesh_monitor
     hold_count = 0;
     hold_sum = 0;
     hold_after_tail_sum = 0;
+    hold_by_report = 0;
+    hold_early_grants = 0;
+    foreach (hold_count_at[i]) begin
+      hold_count_at[i] = 0;
+      hold_sum_at[i] = 0;
+      hold_low_at[i] = HoldBins;
+      hold_high_at[i] = 0;
+    end
   endfunction
 
   function automatic void start_window(longint first, longint last);
@@ -215,6 +238,7 @@ module cld_mesh_monitor
   longint unreported_sent[Nodes][NumPorts][NumClasses];
   int unreported_dst_node[Nodes][NumPorts][NumClasses];
   int unreported_dst_port[Nodes][NumPorts][NumClasses];
+  longint report_at[Nodes][NumPorts][NumClasses];
   int grant_credits[Nodes][NumPorts][NumVcs];
   longint reports_seen = 0;
   longint reuse_grants = 0;
@@ -229,7 +253,10 @@ module cld_mesh_monitor
   initial begin
     for (int n = 0; n < node_limit; n++) begin
       for (int p = 0; p < port_limit; p++) begin
-        for (int c = 0; c < NumClasses; c++) unreported[n][p][c] = -1;
+        for (int c = 0; c < NumClasses; c++) begin
+          unreported[n][p][c] = -1;
+          report_at[n][p][c]  = -1;
+        end
         for (int vc = 0; vc < vc_limit; vc++) grant_credits[n][p][vc] = VcDepth;
       end
     end
@@ -289,6 +316,7 @@ module cld_mesh_monitor
                          node_name(next_node), at, depart_head[id]));
     end
     unreported[node][port][cls] = -1;
+    report_at[node][port][cls]  = at;
   endfunction
 
   // Follow the reports and check the grants of adaptive heads on router links
@@ -382,21 +410,28 @@ module cld_mesh_monitor
   // Usable output check
 
   // An output VC as allocation sees it
-  // Take an output VC as free from the allocation cycle in which its last
-  // tail is on the link, two cycles after that tail was granted. Traces of
-  // express heads behind an express tail show this timing.
+  // Take an output VC as free from the allocation cycle after its last tail
+  // was granted, one cycle before that tail is on the link, because the switch
+  // grant of the tail frees the VC state in its own cycle
   function automatic bit vc_free(int node, int port, int vc, longint at);
-    return holder[node][port][vc] < 0 && tail_cycle[node][port][vc] <= at;
+    return holder[node][port][vc] < 0 && tail_cycle[node][port][vc] <= at + 1;
   endfunction
 
   function automatic bit vc_ready(int node, int port, int vc, longint at);
     return vc_free(node, port, vc, at) && credit_view[node][port][vc] > 0;
   endfunction
 
+  // Reports are taken in the cycle in which they are on the link plus
+  // ReportDelay, one cycle before allocation can use them, so a report of
+  // link cycle at counts only from allocation cycle at+1
+  function automatic bit head_reported(int node, int port, int cls, longint at);
+    return unreported[node][port][cls] < 0 && report_at[node][port][cls] < at;
+  endfunction
+
   function automatic bit adaptive_grantable(int node, int port, int vc, longint at);
     if (!vc_free(node, port, vc, at)) return 1'b0;
     return leaves_mesh(node, port) || credit_view[node][port][vc] == VcDepth ||
-        unreported[node][port][vc/3] < 0;
+        head_reported(node, port, vc / 3, at);
   endfunction
 
   // Tell whether the front flit of an input VC could have left on an output
@@ -527,6 +562,90 @@ module cld_mesh_monitor
             end
           end
         end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Figure checks
+
+  // A test can open a window of its own from the first injected flit and give
+  // the figures the window must show, worked out by hand for its traffic
+  int figure_after = -1;
+  int figure_cycles = 0;
+  real expect_fallback = -1.0;
+  real expect_fallback_tolerance = 0.0;
+  int expect_fallback_router = 0;
+  int expect_hold_flits = 0;
+  real expect_hold_mean = 0.0;
+  real expect_hold_tolerance = 0.05;
+  int expect_hold_low = 0;
+  int expect_hold_high = HoldBins;
+  bit figure_window_set = 1'b0;
+
+  initial begin
+    if (!$value$plusargs("figure_after=%d", figure_after)) figure_after = -1;
+    if (!$value$plusargs("figure_cycles=%d", figure_cycles)) figure_cycles = 2000;
+    if (!$value$plusargs("expect_fallback=%f", expect_fallback)) expect_fallback = -1.0;
+    void'($value$plusargs("expect_fallback_tolerance=%f", expect_fallback_tolerance));
+    void'($value$plusargs("expect_fallback_router=%d", expect_fallback_router));
+    void'($value$plusargs("expect_hold_flits=%d", expect_hold_flits));
+    void'($value$plusargs("expect_hold_mean=%f", expect_hold_mean));
+    void'($value$plusargs("expect_hold_tolerance=%f", expect_hold_tolerance));
+    void'($value$plusargs("expect_hold_low=%d", expect_hold_low));
+    void'($value$plusargs("expect_hold_high=%d", expect_hold_high));
+  end
+
+  // Open the figure window once traffic has started
+  function automatic void figure_start();
+    if (figure_after < 0 || figure_window_set) return;
+    figure_window_set = 1'b1;
+    start_window(cycle_i + figure_after, cycle_i + figure_after + figure_cycles);
+    $display("monitor: figure window from cycle %0d to %0d", window_start, window_end);
+  endfunction
+
+  // Compare the figures of the window with the expected ones
+  function automatic void figure_check();
+    real share;
+    real mean;
+    if (!figure_window_set || cycle_i != window_end) return;
+    share = 100.0 * fallback_share();
+    $display("monitor: figure check: %0d of %0d adaptive packets fell back (%.2f%%)",
+             fallen_ejected, adaptive_ejected, share);
+    print_next_heads();
+    if (expect_fallback >= 0.0) begin
+      if (adaptive_ejected == 0) complain("figure check: no adaptive packet ejected in the window");
+      else if (share < expect_fallback - expect_fallback_tolerance ||
+               share > expect_fallback + expect_fallback_tolerance)
+        complain($sformatf("figure check: fall-back share %.2f%%, expected %.2f%%", share,
+                           expect_fallback));
+      if (expect_fallback_router > 0) begin
+        longint fallbacks = 0;
+        foreach (fallback_at[i]) fallbacks += fallback_at[i];
+        if (fallback_at[expect_fallback_router] != fallbacks)
+          complain($sformatf("figure check: %0d of %0d fall-backs at router %0d",
+                             fallback_at[expect_fallback_router], fallbacks,
+                             expect_fallback_router));
+      end
+    end
+    if (expect_hold_flits > 0) begin
+      int flits = expect_hold_flits;
+      mean = hold_mean_at(flits);
+      $display(
+          "monitor: figure check: %0d holds of %0d-flit packets, mean %.3f cycles, from %0d to %0d",
+          hold_count_at[flits], flits, mean, hold_low_at[flits], hold_high_at[flits]);
+      if (hold_count_at[flits] < 10) begin
+        complain($sformatf("figure check: only %0d holds of %0d-flit packets", hold_count_at[flits],
+                           flits));
+      end else begin
+        if (mean < expect_hold_mean - expect_hold_tolerance ||
+            mean > expect_hold_mean + expect_hold_tolerance)
+          complain($sformatf("figure check: mean hold %.3f cycles, expected %.3f", mean,
+                             expect_hold_mean));
+        if (hold_low_at[flits] < expect_hold_low || hold_high_at[flits] > expect_hold_high)
+          complain($sformatf("figure check: holds from %0d to %0d cycles, expected %0d to %0d",
+                             hold_low_at[flits], hold_high_at[flits], expect_hold_low,
+                             expect_hold_high));
       end
     end
   endfunction
@@ -869,12 +988,20 @@ module cld_mesh_monitor
       id = int'(header.addr);
       holder[node][port][vc] = id;
       hold_start[node][port][vc] = cycle_i;
-      tail_sent[node][port][vc] = 1'b0;
+      hold_flits[node][port][vc] = 0;
+      hold_open[node][port][vc] = vc % 3 == KindAdaptive && !leaves_mesh(node, port);
+      if (tail_cycle[node][port][vc] == cycle_i - 1) begin
+        if (tail_source[node][port][vc] == source_port[node][port][vc] * NumVcs +
+            source_vc[node][port][vc])
+          next_heads_same[vc%3]++;
+        else next_heads_other[vc%3]++;
+      end
     end
+    hold_flits[node][port][vc]++;
     if (flit.tail) begin
       holder[node][port][vc] = -1;
-      tail_sent[node][port][vc] = 1'b1;
       tail_cycle[node][port][vc] = cycle_i;
+      tail_source[node][port][vc] = source_port[node][port][vc] * NumVcs + source_vc[node][port][vc];
     end
     credit_count[node][port][vc]--;
     credit_view[node][port][vc]--;
@@ -894,6 +1021,7 @@ module cld_mesh_monitor
 
       // Start following a packet on its injection link
       if (leaves_mesh(node, port)) begin
+        figure_start();
         track = new();
         track.id = id;
         track.src_node = node;
@@ -934,11 +1062,10 @@ module cld_mesh_monitor
     end
   endfunction
 
-  // Return credits, and close the hold of an adaptive VC once all are back
+  // Return credits
   function automatic void credits_return(int node, int port);
     cld_credit_t credit = out_credit_i[node][port];
     int vc = int'(credit.vc);
-    longint hold;
     if (!credit.valid) return;
     if (credit_count[node][port][vc] >= VcDepth) begin
       complain($sformatf(
@@ -954,15 +1081,48 @@ module cld_mesh_monitor
       return;
     end
     credit_count[node][port][vc]++;
-    if (vc % 3 == KindAdaptive && tail_sent[node][port][vc] &&
-        credit_count[node][port][vc] == VcDepth) begin
-      tail_sent[node][port][vc] = 1'b0;
-      if (!leaves_mesh(node, port) && in_window(hold_start[node][port][vc])) begin
-        hold = cycle_i - hold_start[node][port][vc];
-        hold_count++;
-        hold_sum += hold;
-        hold_after_tail_sum += cycle_i - tail_cycle[node][port][vc];
-        hold_bins[hold<HoldBins?hold : HoldBins-1]++;
+  endfunction
+
+  // Close the hold of an adaptive VC on a router link in the first allocation
+  // cycle in which the VC is grantable again, or in which the router granted
+  // it again. Holds are in allocation cycles, from the grant of the head
+  // (two cycles before it is on the link) to that cycle.
+  function automatic void close_hold(int node, int port, int vc, longint at);
+    longint hold = at + ReportDelay - hold_start[node][port][vc];
+    int flits = hold_flits[node][port][vc];
+    hold_open[node][port][vc] = 1'b0;
+    if (!in_window(hold_start[node][port][vc])) return;
+    hold_count++;
+    hold_sum += hold;
+    hold_after_tail_sum += at + ReportDelay - tail_cycle[node][port][vc];
+    if (credit_view[node][port][vc] < VcDepth) hold_by_report++;
+    hold_bins[hold<HoldBins?hold : HoldBins-1]++;
+    if (flits > MaxPacketFlits) flits = MaxPacketFlits;
+    hold_count_at[flits]++;
+    hold_sum_at[flits] += hold;
+    if (hold < hold_low_at[flits]) hold_low_at[flits] = hold;
+    if (hold > hold_high_at[flits]) hold_high_at[flits] = hold;
+  endfunction
+
+  // Check every open hold against the state that allocation saw in cycle at,
+  // before this cycle's flits change the VC state
+  function automatic void hold_step(longint now);
+    longint at = now - ReportDelay;
+    for (int n = 0; n < node_limit; n++) begin
+      if (!node_live(CFG, n)) continue;
+      for (int p = 0; p < port_limit; p++) begin
+        cld_flit_t flit = out_flit_i[n][p];
+        if (!router_link(n, p)) continue;
+        for (int c = 0; c < NumClasses; c++) begin
+          int vc = c * 3 + KindAdaptive;
+          bit granted = flit.valid && flit.head && int'(flit.vc) == vc;
+          if (!hold_open[n][p][vc] || holder[n][p][vc] >= 0) continue;
+          if (granted && !vc_free(n, p, vc, at)) begin
+            if (in_window(hold_start[n][p][vc])) hold_early_grants++;
+          end
+          if (granted || (adaptive_grantable(n, p, vc, at) && credit_view[n][p][vc] > 0))
+            close_hold(n, p, vc, at);
+        end
       end
     end
   endfunction
@@ -996,8 +1156,10 @@ module cld_mesh_monitor
         end
       end
 
-      // Count allocation loss before this cycle's flits change the VC state
+      // Count allocation loss and close holds before this cycle's flits change the VC state
       if (in_window(cycle_i)) count_loss(cycle_i);
+      hold_step(cycle_i);
+      figure_check();
       check_express_priority(cycle_i);
       for (int n = 0; n < node_limit; n++) begin
         if (!node_live(CFG, n)) continue;
@@ -1033,6 +1195,26 @@ module cld_mesh_monitor
     end
     line = {line, $sformatf(" | loss %.3f", real'(loss_cycles[node][port]) / real'(cycles))};
     return line;
+  endfunction
+
+  function automatic void print_next_heads();
+    $display(
+        "monitor: heads on the link right after a tail, from its own input VC and from another, escape %0d and %0d, adaptive %0d and %0d, express %0d and %0d",
+        next_heads_same[KindEscape], next_heads_other[KindEscape], next_heads_same[KindAdaptive],
+        next_heads_other[KindAdaptive], next_heads_same[KindExpress],
+        next_heads_other[KindExpress]);
+  endfunction
+
+  function automatic real hold_mean();
+    return hold_count > 0 ? real'(hold_sum) / real'(hold_count) : 0.0;
+  endfunction
+
+  function automatic real hold_mean_at(int flits);
+    return hold_count_at[flits] > 0 ? real'(hold_sum_at[flits]) / real'(hold_count_at[flits]) : 0.0;
+  endfunction
+
+  function automatic real fallback_share();
+    return adaptive_ejected > 0 ? real'(fallen_ejected) / real'(adaptive_ejected) : 0.0;
   endfunction
 
   function automatic void report(real load);
@@ -1126,9 +1308,18 @@ module cld_mesh_monitor
         if (p99 == 0 && seen * 100 >= hold_count * 99) p99 = i;
       end
       $display(
-          "monitor: adaptive VC holds on router links %0d: mean %.1f cycles from head to last credit, %.1f of them after the tail, median %0d, p99 %0d",
-          hold_count, real'(hold_sum) / hold_count, real'(hold_after_tail_sum) / hold_count,
-          median, p99);
+          "monitor: adaptive VC holds on router links %0d: mean %.1f cycles from the head's grant until the VC is grantable again, %.1f of them after the tail's grant, median %0d, p99 %0d",
+          hold_count, hold_mean(), real'(hold_after_tail_sum) / hold_count, median, p99);
+      $display(
+          "monitor: %.1f%% of the holds ended on the report with credits still out, %0d heads granted before the VC counted as free",
+          100.0 * hold_by_report / hold_count, hold_early_grants);
+      print_next_heads();
+      line = "monitor: mean hold by packet length:";
+      for (int i = 1; i <= MaxPacketFlits; i++) begin
+        if (hold_count_at[i] > 0)
+          line = {line, $sformatf(" %0d flits %.2f (%0d)", i, hold_mean_at(i), hold_count_at[i])};
+      end
+      $display("%s", line);
     end
 
     // Cut loads in flits per cycle per VC, share of cycles each VC was held
