@@ -302,9 +302,10 @@ in its 64 slots.
        it has started. Every transit frame must be delivered within
        ``+bound`` network cycles (1,000) of its first beat, which the test
        checks in every cycle. A probe on the ejection links counts the
-       credits the tile holds on each request VC, and the tile must hold all
-       four on the express VC and on both best-effort VCs at once, so that a
-       packet for the tile waits in the router behind refused packets. All
+       credits the router is owed on each request VC. The router must run
+       out of credits on the express VC, and in one cycle on both best-effort
+       VCs at once, so that a packet for the tile waits in the router behind
+       refused packets. All
        refused packets must be credited, so that DRAINED reads 1 within 100
        reads, and the sequence numbers must match the model. The cycle
        watchdog stays armed.
@@ -441,8 +442,8 @@ overflow. That failure shows that the sweep reaches the same-cycle case.
      - Worst transit frame 59 cycles without the refused traffic and 366
        cycles with it, against the bound of 1,000. Router (1,0) had no
        credit left on both best-effort request VCs of its ejection link in
-       782 cycles, at most 20 in a row, and the tile held all four credits
-       of the express VC too. DRAINED read 1 on the second read
+       782 cycles, at most 20 in a row, and it also ran out of credits on
+       the express VC. DRAINED read 1 on the second read
    * - every other test
      - passes
      -
