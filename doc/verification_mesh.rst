@@ -360,6 +360,24 @@ measurements, run in the default-configuration build.
        windows and the link monitor on. The lower load (0.10) must be
        stable, which checks the method rather than a target of the
        requirements.
+   * - ``figure_hold_five``, ``small_figure_hold_five``
+     - both
+     - The spacing test with five-flit packets and a figure window of 1,500
+       cycles. No adaptive packet may fall back, and every hold of a
+       five-flit packet on U's and D's east adaptive VCs must take 6 or 7
+       cycles with a mean of 6.25 (within 0.02), the four flits in five
+       cycles of the credit loop worked through in the router specification
+       (VC allocation).
+   * - ``figure_hold_single``, ``small_figure_hold_single``
+     - both
+     - The same with one-flit packets. Every hold must take exactly 5
+       cycles, the time for the head's report and credit to come back, and no
+       packet may fall back.
+   * - ``figure_escape_only``, ``small_figure_escape_only``
+     - both
+     - One open-loop load of 0.05 on escape-only tables. Every adaptive
+       packet has an empty mask at its source router, so all of them must
+       fall back (100%) and every fall-back must be at the source router.
 
 The full-length measurements repeat the saturation test with a window of
 20,000 cycles for both kinds of table, run the open-loop sweep
@@ -491,6 +509,21 @@ loaded.
    * - ``+trace``
      - off
      - print every flit and credit at the endpoints
+   * - ``+figure_after``, ``+figure_cycles``
+     - off, 2000
+     - open the monitor's figure window that many cycles after the first
+       injected flit, for that many cycles
+   * - ``+expect_fallback``, ``+expect_fallback_tolerance``,
+       ``+expect_fallback_router``
+     - off, 0, off
+     - fall-back share in percent that the figure window must show, its
+       tolerance, and the router along the path (the source router is 1)
+       where every fall-back must happen
+   * - ``+expect_hold_flits``, ``+expect_hold_mean``,
+       ``+expect_hold_tolerance``, ``+expect_hold_low``, ``+expect_hold_high``
+     - off, 0, 0.05, 0, 256
+     - packet length whose adaptive VC holds are checked, their expected
+       mean and its tolerance, and the range every such hold must lie in
 
 Router testbench
 ----------------
@@ -879,6 +912,17 @@ depends on how much traffic falls back to escape near saturation.
      - pass
      - 20,288 express packets in 20,000 cycles, worst margin to 3h+16 of 7
        cycles
+   * - ``small_figure_hold_five``
+     - pass
+     - 478 holds of five-flit packets, 6 to 7 cycles, mean 6.247, and none
+       of 240 adaptive packets fell back
+   * - ``small_figure_hold_single``
+     - pass
+     - 598 holds of one-flit packets, every one 5 cycles, and none of 300
+       adaptive packets fell back
+   * - ``small_figure_escape_only``
+     - pass
+     - 237 of 237 adaptive packets fell back, all at the source router
 
 The small-configuration figures show how the tests behave, but the targets
 are defined on the default configuration. Its tests were run with seed 1 and
@@ -910,6 +954,14 @@ crossbar stage and the balanced default tables.
    * - ``app_hotspot`` (``make measure``)
      - pass
      - 3,000 packets
+   * - ``figure_hold_five``, ``figure_hold_single`` (``make test``)
+     - pass
+     - 478 holds of five-flit packets from 6 to 7 cycles with a mean of
+       6.247, and 598 holds of one-flit packets of exactly 5 cycles, with no
+       adaptive packet falling back in either
+   * - ``figure_escape_only`` (``make test``)
+     - pass
+     - 1,133 of 1,133 adaptive packets fell back, all at the source router
    * - ``saturation_adaptive`` (``make measure``)
      - fail
      - 0.150 flit/node/cycle accepted with adaptive tables, target 0.28
@@ -1092,24 +1144,48 @@ open-loop test, where it reports after each load:
        have used it. A second figure counts only the cycles in which that
        input port sent nothing at all.
    * - Adaptive VC hold
-     - Cycles from a head taking an adaptive VC on a router link to the last
-       credit of its packet coming back, with the part after the tail
+     - Allocation cycles from the grant of a head on an adaptive VC of a
+       router link to the first cycle in which that VC is grantable again or
+       is granted again, with the part after the tail's grant, the share of
+       holds that end on the allocation report while credits are still out,
+       and the mean for each packet length
 
-The allocation loss is an estimate made from the links alone. A flit on an
-input link in cycle t can be allocated from cycle t+1, a flit on an output
-link in cycle t was allocated in cycle t-2, and a credit on a link in cycle t
-can be used from cycle t+1. An output VC counts as free from the cycle its
-last tail is on the link, as traces of express heads waiting behind an
-express tail show. A body flit can use the output that its packet holds when
-that VC has a credit. An escape or express head can use its own
-kind of VC on its escape port when that VC is free and has a credit. An
-adaptive head can use the adaptive VC of a port in its mask when that VC is
-free, has all four credits back or no head unreported on a router link and
-has a credit. It can
-use the escape VC on its escape port when no adaptive VC qualifies and
-its mask is empty or the head has waited for the patience. Because a
-head asks for one output VC per cycle, a head that asked for a VC another
-input won is counted as a loss on any other port it could have taken.
+The allocation loss and the hold are estimates made from the links alone.
+A flit on an input link in cycle t can be allocated from cycle t+1, a flit
+on an output link in cycle t was allocated in cycle t-2, and a credit or an
+allocation report on a link in cycle t can be used from cycle t+1. An
+output VC counts as free from the cycle after its last tail was allocated,
+one cycle before that tail is on the link, because the switch grant of the
+tail frees the VC state in its own cycle. Heads from another input VC do
+take a VC in that cycle, on escape and adaptive VCs alike, and the monitor
+prints how many did. A body flit can use the output that its packet holds
+when that VC has a credit. An escape or express head can use its own kind of
+VC on its escape port when that VC is free and has a credit. An adaptive
+head can use the adaptive VC of a port in its mask when that VC is free and
+has a credit, and on a router link when all four credits are also back or
+every head sent on the VC has been reported. On a local or access-point
+link it needs only the VC free and a credit. It can use the escape VC on its
+escape port when no adaptive VC qualifies and its mask is empty or the head
+has waited for the patience. Because a head asks for one output VC per
+cycle, a head that asked for a VC another input won is counted as a loss on
+any other port it could have taken.
+
+A hold starts with the grant of a head on an adaptive VC of a router link
+and ends in the first allocation cycle in which that VC is grantable again
+by the same rule (free, with a credit, and all credits back or the head
+reported), or in which the router grants it to the next head. Every packet
+whose head was granted in the window is counted, whether the VC was then
+reused on a report or drained first. An allocation to an access point is
+reported with the tail's switch grant, so a packet for an access point holds
+the VC on the link into the access-point router at least until its tail has
+left that router.
+
+A test can also check the fall-back share and the hold against values worked
+out by hand. With ``+figure_after`` the monitor opens a window of
+``+figure_cycles`` cycles that many cycles after the first injected flit
+(or takes the window of the open-loop load), and at its end it compares the
+figures with the ``+expect_`` plusargs. A difference counts as a monitor
+fault, so the test fails.
 
 Express traces
 ~~~~~~~~~~~~~~
@@ -1864,17 +1940,60 @@ constraint at 0.22, which it shows but does not prove. A longer patience
 trades escape use for waiting and moves the load at which the backlog
 starts to grow by less than 0.01 (Escape patience).
 
-Two figures of the link monitor are not given for this router. Its
-allocation-loss estimate still takes an adaptive VC on a router link as
-grantable only with all four credits back and lets a head fall back at once
-when no considered VC is grantable, which is the rule before the change.
-Its adaptive VC hold is closed only when all four credits are back, so with
-reuse it covers only the packets after which the VC drained (68% of the
-adaptive router-link heads at 0.22). The reuse share above is derived from
-that count.
+The reuse share above was derived from an earlier form of the monitor's
+hold, which was closed only when all four credits were back and so covered
+only the packets after which the VC drained (68% of the adaptive
+router-link heads at 0.22). The allocation loss and hold of the current rule
+are given in Link monitor results.
 
 Link monitor results
 ~~~~~~~~~~~~~~~~~~~~
+
+At the knee of the default configuration the monitor gives the figures
+below for the router with adaptive VC reuse. They come from one open-loop
+load of 0.22 with ``+instrument``, seed 1 and patience 8 (``make measure``,
+``mesh_default`` test ``openloop_adaptive_022``), over its 20,000-cycle
+window. The load was stable, with the same traffic figures as in Open-loop
+results.
+
+.. list-table:: Allocation loss and adaptive VC hold at 0.22, seed 1, patience 8
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Router-link cycles idle
+     - 61.7%
+   * - Router-link cycles idle with a usable front flit
+     - 3.89%
+   * - The same, with that input port sending nothing
+     - 0.50%
+   * - Loss on the six busiest links and on the cut links
+     - 4.0% to 6.2%, and 0.9% to 6.7%
+   * - Adaptive VC holds on router links
+     - 213,974, every one of a five-flit packet
+   * - Hold, mean (after the tail's grant), cycles
+     - 11.3 (1.5)
+   * - Hold, median and 99th percentile, cycles
+     - 9, 37
+   * - Holds that ended before every credit was back
+     - 100%
+   * - Heads on the link right after a tail of another input VC
+     - 1,546 on escape VCs, 14,724 on adaptive VCs
+
+Every hold ends on the head's report before the last credit returns, which
+agrees with the router specification, where a report is never later than
+the credit of its packet's tail. The shortest hold of a five-flit packet is
+6 cycles (``figure_hold_five``). Of the mean of 11.3 cycles, all but 1.5
+pass before the tail is granted, while the flits of the packet wait for the
+switch or for credits. An earlier form of the monitor, which closed the hold
+only when all four credits were back, gave 12.3 cycles at 0.18 before reuse
+and 4.0 cycles of it after the tail.
+
+The allocation loss of 3.89% is counted with two corrections of the
+estimate. A report counts from the cycle after it is on the link, as a
+credit does, and an output VC counts as free one cycle before its tail is on
+the link. The second correction comes from the heads in the last row, which
+took an output VC in the cycle after another input's tail was granted.
 
 The figures below were taken on the router before adaptive VC reuse, before
 the masks were balanced and the tie rule changed, with shortest-path masks and
