@@ -1185,7 +1185,9 @@ out by hand. With ``+figure_after`` the monitor opens a window of
 ``+figure_cycles`` cycles that many cycles after the first injected flit
 (or takes the window of the open-loop load), and at its end it compares the
 figures with the ``+expect_`` plusargs. A difference counts as a monitor
-fault, so the test fails.
+fault, so the test fails. The window works only in a test that runs the
+monitor (the express, ring, stalled, spacing and overload tests, or the
+open-loop test with ``+instrument``).
 
 Express traces
 ~~~~~~~~~~~~~~
