@@ -413,6 +413,9 @@ Cover points
      - ``spacing``, ``small_spacing``, ``overload`` and every test with the link monitor on
    * - Adaptive packet falling back to escape after the source router
      - ``overload``, ``small_overload`` and their ``at_saturation`` forms
+   * - Link monitor hold and fall-back share equal to hand-worked values
+     - ``figure_hold_five``, ``figure_hold_single``, ``figure_escape_only``
+       and their ``small_`` forms
    * - Express flits beside backlogged best-effort traffic
      - ``small_express``
    * - Table write and read-back on every router, with only the owner answering
