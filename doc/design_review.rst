@@ -527,8 +527,11 @@ and the specification and no RTL.
        the credit packets, so it is not a deadlock. Reporting local
        allocations with the tail would cost the last hop its reuse and was
        not chosen.
-     - No test yet. A stream mesh test with a misprogrammed flow at one
-       receiver and transit traffic through its router is needed.
+     - ``top_stream_small/transit_refused`` (three misprogrammed flows into tile
+       (1,0), the tile holding all four credits of every request VC of its
+       ejection link, and transit flows through router (1,0) from both sides,
+       each frame within 1,000 network cycles of its first beat with the cycle
+       watchdog armed; worst 366 cycles on seed 1, 390 and 394 on seeds 2 and 3)
    * - U7
      - The specification said a five-flit packet with its head in the next
        buffer fits there with its tail, which four slots cannot hold. The

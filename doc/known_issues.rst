@@ -41,10 +41,6 @@ Missed targets
   closest to stable at 0.23, so it is the reset value. Escape routes that
   differ between the two classes have not been tried. The analysis is in
   :doc:`verification_mesh` (Saturation analysis).
-- Two link monitor figures still follow the router before adaptive VC reuse
-  and are not given for the current router: the allocation loss, which takes
-  an adaptive VC as grantable only with four credits back, and the adaptive
-  VC hold time, which only counts packets whose VC drained.
 - ``.ci/run`` takes 48 minutes (2,902 s) on two cores (``taskset -c 0,1``),
   against the 30 minutes aimed at. The test stage takes 1,534 s of it, the
   proofs and their harness simulations 629 s, the Verilator lint of the two
