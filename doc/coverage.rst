@@ -212,7 +212,7 @@ mutants``).
      - ``cld_route``
      - 138
      - ``<`` to ``<=`` on the entries that drive ``dest_valid_o``
-     - none
+     - none (waived)
      - Survives ``random`` and ``reduced_table``
    * - M48
      - ``cld_route``
@@ -254,18 +254,24 @@ valid bit, which resets to zero, and the first clock edge after reset
 overwrites the head bit, so nothing at the router's ports or in its
 assertions can see the change. This was argued from the source and checked
 with three tests, not proved with eqy, because the input unit's own front
-output does differ while in reset. With M28 this is the second waived row,
-the most the table allows.
+output does differ while in reset.
 
-M47 survives, so ``make mutants`` fails on it. With 64 entries the mutant
-elaborates to the same logic as the source. With four entries, as in the
-reduced layout build and the ``reduced_table`` route unit, it drives one
-``dest_valid_o`` bit from the entry one past the table. Verilator warns
-(``SELRANGE``) and reads the select as zero, which is what the bit holds
-without the fault, so no simulation can tell the two apart. Slang rejects
-the same select as an error, so the reduced layout build would fail to
-elaborate, and a build error is not a kill. No test kills the row and no
-waiver is left for it.
+M47 is waived as well. With 64 entries the mutant elaborates to the same
+logic as the source. With four entries, as in the reduced layout build and
+the ``reduced_table`` route unit, it drives one ``dest_valid_o`` bit from the
+entry one past the table. Verilator warns (``SELRANGE``) and reads the select
+as zero, which is what the bit holds without the fault, so no simulation can
+tell the two apart. Slang rejects the same select as an error, so the reduced
+layout build would fail to elaborate, and a build error is not a kill. An eqy
+run of the full-size route unit spent 13 minutes partitioning the design and
+was stopped while it proved the parts, which is too long for the mutant
+stage.
+
+M46 and M47 are the two waived rows that the table allows. The earlier waiver
+of M28 (the depth check of ``cld_async_fifo``) was replaced by a proof: a
+row whose test is ``eqy/<module>`` is proved equal to the source with eqy,
+at the module's default parameters, by the sat strategy, and the run reports
+it as equivalent. M28 takes about 10 s of processor time that way.
 
 One run of the ten rows took 1,046 s on two cores and 1,234 s of processor
 time, on a machine that other jobs kept busy, against 287 s for the 30 rows
@@ -273,8 +279,8 @@ before them. Every row rebuilds the router testbench. M43, M47 and M48, whose
 change reaches the largest generated files, took about 245 s of processor
 time each, and the other rows 59 to 87 s. The tests themselves take about a
 second. Compiling the rebuilt files at ``-O0`` instead of ``-O1`` took M48
-from 248 s to 135 s of processor time, and is not yet used by ``make
-mutants``.
+from 248 s to 135 s of processor time, so ``make mutants`` now compiles the
+files that a fault changes at ``-O0`` for every row.
 
 .. list-table:: Router tests written for the mutant rows
    :header-rows: 1

@@ -671,6 +671,15 @@ with ``TEST_ONLY``. The tests below aim at the input buffers and the bypass.
      - Flits naming VC 6 or 7 among random traffic, on every input in one
        cycle, and beside an unroutable head. None is delivered or returns a
        credit, and the route error reports are exact.
+   * - ``reduced_table``, ``reduced_table_edge``,
+       ``reduced_table_access_point``
+     - A ``cld_route`` built with four table entries sits beside the router,
+       with its own table bus and flit inputs. Every read of its 64
+       destinations is acknowledged, with the entry for destinations 0 to 3
+       and zero past them. ``dest_valid_o`` follows the four entries and is
+       low above them. Local heads and the lookahead through each neighbour
+       copy follow the entry in both classes, and are unroutable past the
+       table.
 
 .. list-table:: Router tests of adaptive VC reuse
    :header-rows: 1

@@ -11,6 +11,24 @@ parallel=${MUTANT_PARALLEL:-4}
 # shellcheck source=dv/common/build.sh
 source "$(dirname "$0")/../common/build.sh"
 
+# Compare one module of the copy in $1 with the same module of the source, at
+# its default parameters
+prove_equivalent() {
+  local work=$1 top=$2 side
+  (cat rtl/router.f
+    grep -v '^-f' rtl/cld_noc_mem.f
+    grep -v '^-f' rtl/cld_noc_stream.f | grep -v -F -x -f rtl/cld_noc_mem.f) >"$work/sources.f"
+  sed "s|^|$PWD/|" "$work/sources.f" >"$work/gold.f"
+  sed "s|^|$work/|" "$work/sources.f" >"$work/gate.f"
+  {
+    for side in gold gate; do
+      printf '[%s]\nread_slang -f %s --top %s\nprep -top %s\n\n' "$side" "$work/$side.f" "$top" "$top"
+    done
+    printf '[strategy sat]\nuse sat\ndepth 2\n'
+  } >"$work/equivalence.eqy"
+  (cd "$work" && eqy -f equivalence.eqy)
+}
+
 # Run one row; print one result line
 run_row() {
   local id=$1 file=$2 line=$3 op=$4 old=$5 new=$6 test=$7 waiver=${9:-}
@@ -33,6 +51,19 @@ run_row() {
     return
   fi
 
+  # Prove an equivalent mutant against the source with eqy
+  if [ "$tb" = eqy ]; then
+    if prove_equivalent "$work" "$name" >"$work.eqy.log" 2>&1; then
+      echo "[equivalent] $id $op $file:$line proved equal to the source by eqy on $name" \
+        "($((SECONDS - start)) s)"
+    else
+      echo "[SURVIVED] $id $op $file:$line: eqy did not prove $name equal to the source" \
+        "($((SECONDS - start)) s, log $work.eqy.log)"
+    fi
+    rm -rf "$work"
+    return
+  fi
+
   # Start from the testbench that make test built, so only the files that the
   # fault changes are compiled again
   if [ -d "$main_build/$tb" ]; then
@@ -41,7 +72,10 @@ run_row() {
   fi
 
   # Run the named test on the copy
-  output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS="${JOBS:-2}" dv/run_suite.sh "$tb" 2>&1)
+  # The files that the fault changes are compiled at -O0, which halves the rebuild
+  # of a router row and costs little in the short tests the table names.
+  output=$(cd "$work" && BUILD_ROOT=build TEST_ONLY="$name" JOBS="${JOBS:-2}" OPT_FAST=-O0 \
+    dv/run_suite.sh "$tb" 2>&1)
   children_cpu "$work.times"
   took="$((SECONDS - start)) s, $cpu_seconds s of processor time"
   if grep -q "build failed" <<<"$output"; then
@@ -61,7 +95,7 @@ run_row() {
   fi
   rm -rf "$work"
 }
-export -f run_row children_cpu
+export -f run_row prove_equivalent children_cpu
 export root main_build enabled MUTANT_ONLY
 
 # Print the table rows, those whose testbench has the most generated code
@@ -87,9 +121,10 @@ results=$(cat "$root/results.txt")
 echo "[mutants] results"
 echo "$results" | sort
 killed=$(grep -c '^\[killed\]' <<<"$results")
+equivalent=$(grep -c '^\[equivalent\]' <<<"$results")
 waived=$(grep -c '^\[waived\]' <<<"$results")
 bad=$(grep -c '^\[\(SURVIVED\|BROKEN\)\]' <<<"$results")
 skipped=$(grep -c '^\[skip\]' <<<"$results")
-echo "mutants: $killed killed, $waived waived, $bad survived or broken, $skipped not enabled"
-echo "$killed passed, $bad failed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $bad survived or broken, $skipped not enabled"
+echo "$((killed + equivalent)) passed, $bad failed"
 [ "$bad" -eq 0 ] && [ "$waived" -le 2 ]

@@ -26,8 +26,11 @@ units.
 `make mutants` runs every row whose file or folder is listed in
 `enabled.txt`. A row is killed when its test fails, including by the
 testbench's cycle watchdog or an assertion. A build error or a wall-clock
-time-out is not a kill. A survivor fails the run unless the table gives a
-waiver with its reason, and at most two rows are waived.
+time-out is not a kill. A row whose test is `eqy/<module>` is an equivalent
+mutant: the run proves that module of the copy equal to the source with eqy
+at its default parameters, and fails the row if the proof does not close. A
+survivor fails the run unless the table gives a waiver with its reason, and
+at most two rows are waived.
 
 Rows are enabled unit by unit once the unit's own tests pass and its rows are
 killed.
