@@ -10,19 +10,25 @@ cld_clock_reference clk_noc
 cld_input_delays clk_noc $clk_period $link_fraction [get_ports rst_ni]
 cld_unit_inputs clk_noc $clk_period $unit_register [get_ports {flush_i wr_cut_i}]
 
-# Chunk fields come from the splitter and collector registers, the answer class from decode
+# Read chunk fields come from the splitter register, and write chunk fields and the answer
+# class are decoded
 cld_unit_inputs clk_noc $clk_period $unit_register \
   [get_ports {rd_rsv_id_i* rd_rsv_offset_i* rd_rsv_size_i* rd_rsv_beats_i* rd_rsv_first_i
-    rd_rsv_last_i wr_rsv_id_i* wr_rsv_first_i wr_rsv_last_i}]
+    rd_rsv_last_i}]
 cld_unit_inputs clk_noc $clk_period $unit_decoded \
-  [get_ports {rd_rsv_local_i rd_rsv_resp_i* wr_rsv_local_i wr_rsv_resp_i*}]
+  [get_ports {wr_rsv_id_i* wr_rsv_first_i wr_rsv_last_i rd_rsv_local_i rd_rsv_resp_i*
+    wr_rsv_local_i wr_rsv_resp_i*}]
 
 # A reservation is the issue strobe, which the reorder buffer only stores
 cld_unit_inputs clk_noc $clk_period $unit_handoff [get_ports {rd_rsv_valid_i wr_rsv_valid_i}]
 
-# The free flags go to issue, and the free slot and entry only into the packet header and
-# the ordering records
-cld_unit_outputs clk_noc $clk_period $unit_decoded [get_ports {rd_rsv_ready_o wr_rsv_ready_o}]
+# Hand the free flags to issue at 40% of the cycle
+# A write chunk's first flag selects the write free flag, so the collector, the reorder
+# buffer and issue share one cycle, and issue needs about 10% before its strobe is stored.
+set reserve_ready_point 0.40
+cld_unit_outputs clk_noc $clk_period $reserve_ready_point [get_ports {rd_rsv_ready_o wr_rsv_ready_o}]
+
+# The free slot and entry go only into the packet header and the ordering records
 cld_unit_outputs clk_noc $clk_period $unit_handoff [get_ports {rd_rsv_slot_o* wr_rsv_entry_o*}]
 
 # The waiting and pending flags are decoded from the slot and entry state for the hazard compare
