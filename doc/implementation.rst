@@ -260,12 +260,44 @@ where a unit is a group of instances.
      - ``cld_region_wrap``
      - Port multiplexer with two inputs, as in the center region
      - 5,429
+   * - ``cld_ni_stream_tx``
+     - ``cld_ni_stream``
+     - Transmit engine, eight flows
+     - 21,002
+   * - ``cld_ni_stream_rx_read``
+     - ``cld_ni_stream``
+     - Receiver read-out, four ``fakeram7_64x256``
+     - 7,647
+   * - ``cld_syn_ni_rob_reduced``
+     - ``cld_ni_axi_init``
+     - Whole reorder buffer, 64 slots, eight write entries, four ``fakeram7_64x256``
+     - 48,484
+   * - ``cld_syn_ni_init_net``
+     - ``cld_ni_axi_init``
+     - Registers, read splitter, write collector, decoders, injection and ejection
+     - 24,500
+   * - ``cld_syn_ni_axi_targ_reduced``
+     - ``cld_ni_axi_targ``, ``cld_region_wrap``
+     - Whole target interface, link payload as wide as the header
+     - 46,344
 
-The rest of the reorder buffer (55,301 cells with the read engine), the
-network side of the initiator, the request side of the target interface and
-the network side of the stream endpoint have no set-up. The region wrappers
-consist of target interfaces and port multiplexers, and the stream region
-wrapper of stream network sides, so they have no units of their own.
+The reorder buffer is laid out whole at eight write entries, because its
+RAM banks map to the macros only at 64 slots. The target interface is laid
+out whole with a link payload as wide as the header, because its entry
+count is tied to the AXI ID width and the request side reads only header
+fields from a flit. The issue logic of ``cld_ni_init_net`` and the slot
+table of ``cld_ni_stream_rx`` are not in any set-up.
+
+Three ports between interface units have points of their own, set in their
+set-ups: the credit packet's taken flag (60%, from the transmit engine to
+the receiver), the reorder buffer's free flags (40%, to issue) and the
+read-out's allowed flag (40%, to the flow picker). Each follows a
+combinational path through the unit that the standard points would give no
+time.
+
+The region wrappers consist of target interfaces and port multiplexers, and
+the stream region wrapper of stream network sides, so they have no units of
+their own.
 
 The RAM macros are placed by the flow's macro placer with a halo of 2 um on
 every side. The platform's power grid connects the macros' M4 supply pins to

@@ -89,10 +89,51 @@ Targets not yet measured
     66 minutes on two threads of a loaded machine and left 6,434 violations
     at 11 GB, and the run was stopped in its second pass
     (``make pnr PNR_UNIT=cld_ni_stream_tile``).
-  - The initiator network side, the rest of the reorder buffer, the target
-    request side and the stream network side have no set-up. No RAM macro
-    has been routed, and the points of the cycle between interface units are
-    estimates that the block netlists have not been checked against.
+  - ``cld_ni_stream_tx`` (21,002 cells) meets setup at the slow corner at
+    every stage that finished: +49.2 ps after placement, +46.1 ps after
+    clock tree synthesis and +17.9 ps after global routing, with hold
+    +38.7 ps at the fast corner (``make pnr PNR_UNIT=cld_ni_stream_tx``).
+    The path runs from the drain flag through the data pick to the credit
+    packet's taken flag, which is handed to the receiver at 60% of the
+    cycle. Detailed routing was stopped unfinished in its first pass, at 40%
+    with 1,121 violations after 14 minutes and 5.5 GB, because the machine
+    had less than 4 GB free. Running the same command again resumes at
+    detailed routing.
+  - ``cld_ni_stream_rx_read`` (7,647 cells and the receiver's four RAM
+    macros) has a set-up but has not been laid out
+    (``make pnr PNR_UNIT=cld_ni_stream_rx_read``), because the machine did
+    not have 12 GB free before the run would have had to start. No RAM macro
+    has been routed.
+  - The rest of the stream receiver has no set-up. ``cld_ni_stream_rx`` is
+    62,649 cells, past the 50,000 of a layout run, and neither its flow
+    count nor its slot count is a parameter, so it has no reduced size. Its
+    slot table and flow picker must move into a module of their own before
+    they can be laid out.
+  - ``cld_syn_ni_rob_reduced`` is the whole reorder buffer with all 64
+    read slots and its four RAM macros, and eight instead of 32 write
+    entries (48,484 cells against 55,301). It has not been laid out. Timed
+    against its own constraints after synthesis, it misses setup by 50.9 ps
+    on the path from a write chunk's first flag to the write free flag. The
+    first flag is decoded in the write collector and reaches the free flag
+    through a multiplexer, so the collector, the reorder buffer and issue
+    share one cycle.
+  - ``cld_syn_ni_init_net`` holds the registers, the read splitter, the
+    write collector, both decoders, injection and ejection of the initiator
+    network side (24,500 cells), and has not been laid out. The issue
+    logic, the ordering records and the hazard compare over 64 slots sit in
+    ``cld_ni_init_net`` itself and are not in any set-up.
+  - ``cld_ni_axi_targ`` is 53,676 cells, and its entry count is tied to the
+    AXI ID width, so its request side cannot be laid out alone or at fewer
+    entries. ``cld_syn_ni_axi_targ_reduced`` carries a link payload as wide
+    as the header (46,344 cells), which drops the data bits above the header
+    from the ejection buffers and write buffers. It has not been laid out.
+  - None of the new set-ups holds a clock crossing. The points of the cycle
+    between interface units were checked against the synthesized netlists
+    of the new units only (OpenSTA with each set-up's own constraints, no
+    wires, not a make target): ``cld_ni_stream_tx`` +146.7 ps,
+    ``cld_ni_stream_rx_read`` +75.4 ps, ``cld_syn_ni_init_net`` +158.0 ps,
+    ``cld_syn_ni_axi_targ_reduced`` +100.5 ps and
+    ``cld_syn_ni_rob_reduced`` -50.9 ps.
 - The reduced router (``cld_syn_router_reduced``) was laid out on the RTL
   before the stage-1 front register and passes at both corners (setup
   +25.2 ps at the slow corner, ``make pnr PNR_UNIT=cld_syn_router_reduced``),

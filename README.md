@@ -191,6 +191,13 @@ netlists without wires:
 | `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 153,653 | 26,992 | +777 ps network, +433 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
 | `cld_ni_axi_targ` | 480 MHz | 53,169 | 7,142 | +869 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
 | `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 123,344 | 23,224 | +861 ps network, +844 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
+| `cld_ni_stream_tx`, stream transmit engine | 480 MHz | 21,002 | 3,017 | +667 ps | `make synth-block SYNTH_DESIGN=cld_ni_stream_tx` |
+| `cld_ni_stream_rx`, stream receiver (four `fakeram7_64x256`) | 480 MHz | 62,649 | 14,648 | +832 ps | `make synth-block SYNTH_DESIGN=cld_ni_stream_rx` |
+| `cld_ni_stream_rx_read`, receiver read-out (four `fakeram7_64x256`) | 480 MHz | 7,647 | 7,045 | +1,296 ps | `make synth-block SYNTH_DESIGN=cld_ni_stream_rx_read` |
+| `cld_syn_ni_rob_reduced`, reorder buffer at 64 slots and eight write entries (four `fakeram7_64x256`) | 480 MHz | 48,484 | 11,991 | +762 ps | `make synth-block SYNTH_DESIGN=cld_syn_ni_rob_reduced` |
+| `cld_syn_ni_init_net`, initiator network units without the reorder buffer and issue logic | 480 MHz | 24,500 | 3,365 | +1,139 ps | `make synth-block SYNTH_DESIGN=cld_syn_ni_init_net` |
+| `cld_ni_axi_targ`, current RTL | 480 MHz | 53,676 | 7,190 | +854 ps | `make synth-block SYNTH_DESIGN=cld_ni_axi_targ` |
+| `cld_syn_ni_axi_targ_reduced`, header-wide link payload | 480 MHz | 46,344 | 6,196 | +807 ps | `make synth-block SYNTH_DESIGN=cld_syn_ni_axi_targ_reduced` |
 | `cld_cfg`, configuration tree depth 5 | 480 MHz | 857 | 128 | +1,133 ps | `make synth-block SYNTH_DESIGN=cld_cfg` |
 | `cld_cfg_stage` | 480 MHz | 674 | 96 | +1,127 ps | `make synth-block SYNTH_DESIGN=cld_cfg_stage` |
 | `cld_node_status` | 480 MHz | 403 | 69 | +1,129 ps | `make synth-block SYNTH_DESIGN=cld_node_status` |
@@ -225,25 +232,30 @@ no negative slack at either corner:
 | `cld_axi_mux`, two inputs as in the center region | 5,978 | 3,112 | +124.5 ps | +40.0 ps | +280.6 ps | +37.7 ps | 0 | `make pnr PNR_UNIT=cld_axi_mux` |
 | `cld_syn_router_reduced`, RTL before the stage-1 front register | 40,052 | 11,904 | +25.2 ps | +23.7 ps | +1,138.3 ps | +27.3 ps | 0 | `make pnr PNR_UNIT=cld_syn_router_reduced` |
 
-The routed reduced router is the RTL before the stage-1 front register,
-which changes no cycle of the router's behaviour and gains 148 ps in the
-synthesized reduced router. Neither the RTL with the front register nor the
-RTL with adaptive VC reuse has been laid out at reduced size. The full-size
-router was placed with
-`make place SYNTH_DESIGN=cld_router` before the front register (211,411
-cells), and it missed the clock by 12 ps with estimated wires. With the front
-register and before adaptive VC reuse it met the clock by +24 ps after
-placement (211,803 cells,
-31,202 um2), on a path from the front valid flag of a VC to a front
-register. Of the interface units only the port multiplexer has finished a
-layout run. The reorder buffer read engine (+13.6 ps) and the target
-response injector (+2.6 ps) meet setup at the slow corner after global
-routing, and their detailed routing was stopped unfinished. The stream
-endpoint's tile side (`cld_ni_stream_tile`, 37,130 cells) meets setup by
-+194 ps at the slow corner after global routing, and the initiator's clock
-crossings (`cld_syn_ni_init_cross`, 32,590 cells) by +32.2 ps, and neither
-has finished detailed routing. The set-ups and the figures of every run are in `doc/implementation.rst`, and
-what was not run is in `doc/known_issues.rst`.
+The routed reduced router is the RTL before the stage-1 front register, which
+changes no cycle of the router's behaviour and gains 148 ps in the synthesized
+reduced router. Neither the RTL with the front register nor the RTL with
+adaptive VC reuse has been laid out at reduced size. The full-size router was
+placed with `make place SYNTH_DESIGN=cld_router` before the front register
+(211,411 cells), and it missed the clock by 12 ps with estimated wires. With
+the front register and before adaptive VC reuse it met the clock by +24 ps
+after placement (211,803 cells, 31,202 um2), on a path from the front valid
+flag of a VC to a front register. Of the interface units only the port
+multiplexer has finished a layout run. The reorder buffer read engine
+(+13.6 ps) and the target response injector (+2.6 ps) meet setup at the slow corner
+after global routing, and their detailed routing was stopped unfinished. The
+stream endpoint's tile side (`cld_ni_stream_tile`, 37,130 cells) meets setup
+by +194 ps at the slow corner after global routing, and the initiator's clock
+crossings (`cld_syn_ni_init_cross`, 32,590 cells) by +32.2 ps, and neither has
+finished detailed routing. The stream transmit engine (`cld_ni_stream_tx`,
+21,002 cells, 3,151 um2 after global routing) meets setup by +17.9 ps at the
+slow corner and hold by +38.7 ps at the fast corner after global routing, and
+its detailed routing was stopped in its first pass to free memory for other
+runs. The receiver's read-out with its RAM macros, the reorder buffer at eight
+write entries, the initiator network units and the target interface with a
+header-wide payload have set-ups that have not been laid out. The set-ups and
+the figures of every run are in `doc/implementation.rst`, and what was not run
+is in `doc/known_issues.rst`.
 
 `make gate` synthesizes the smallest memory build (one router, one
 initiator, one region wrapper, the configuration block) and the smallest
