@@ -19,6 +19,9 @@ module cld_route_formal
     input cld_cfgbus_req_t cfg_req_i,
 
     // Free arriving flits
+    input logic          [NumPorts-1:0] in_valid_i,
+    input logic          [NumPorts-1:0] in_head_i,
+    input logic          [NumPorts-1:0] in_tail_i,
     input cld_vc_t       [NumPorts-1:0] in_vc_i,
     input cld_route_t    [NumPorts-1:0] in_route_i,
     input cld_endpoint_t [NumPorts-1:0] in_dst_i,
@@ -57,7 +60,6 @@ module cld_route_formal
   cld_port_t        [NumPorts-1:0][NumVcs-1:0]        req_port;
   cld_vc_t          [NumPorts-1:0][NumVcs-1:0]        req_vc;
   cld_urgency_t     [NumPorts-1:0][NumVcs-1:0]        urgency;
-  logic             [NumPorts-1:0]                    ejection;
   cld_node_t        [ NumDirs-1:0]                    neighbour_id;
 
   // First cycle after reset over
@@ -71,9 +73,11 @@ module cld_route_formal
   cld_table_entry_t [ NumDirs-1:0][MaxNodes-1:0]      copy_view;
 
   // Checks
+  logic                                               env_bad;
   logic             [NumPorts-1:0]                    in_route_bad;
   logic             [NumPorts-1:0]                    next_route_bad;
   logic             [NumPorts-1:0][NumVcs-1:0]        request_bad;
+  logic                                               rank_bad;
   logic                                               table_bad;
 
   assign table_view = u_route.table_q;
@@ -81,10 +85,10 @@ module cld_route_formal
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      in_flit[p]         = '0;
-      in_flit[p].valid   = 1'b1;
+      in_flit[p].valid   = in_valid_i[p];
       in_flit[p].vc      = in_vc_i[p];
-      in_flit[p].head    = 1'b1;
+      in_flit[p].head    = in_head_i[p];
+      in_flit[p].tail    = in_tail_i[p];
       in_flit[p].route   = in_route_i[p];
       in_flit[p].payload = in_dst_i[p];
     end
@@ -120,132 +124,46 @@ module cld_route_formal
       .urgency_o(urgency)
   );
 
-  // Name the neighbours and the ejection ports from the straps
-  assign ejection = {1'b1, port_region_i[NumDirs-1:0]};
+  // Check routes and requests against the tables
+  cld_route_lemma #(
+      .CFG(CFG),
+      .flit_t(narrow_flit_t)
+  ) u_lemma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .node_id_i(node_id_i),
+      .port_present_i(port_present_i),
+      .port_region_i(port_region_i),
+      .in_flit_i(in_flit),
+      .in_route_i(in_route),
+      .next_dst_i(next_dst_i),
+      .next_port_i(next_port_i),
+      .next_rsp_i(next_rsp_i),
+      .next_due_i(next_due_i),
+      .next_route_i(next_route),
+      .head_i(head_i & {(NumPorts * NumVcs) {ranked_q}}),
+      .head_route_i(head_route_i),
+      .out_credit_i(out_credit_i),
+      .req_valid_i(req_valid),
+      .req_port_i(req_port),
+      .req_vc_i(req_vc),
+      .table_view_i(table_view),
+      .copy_view_i(copy_view),
+      .view_sel_beats_i(u_route.sel_beats_q),
+      .view_sel_beats_high_i(u_route.sel_beats_high_q),
+      .ranked_o(ranked_q),
+      .env_bad_o(env_bad),
+      .in_route_bad_o(in_route_bad),
+      .next_route_bad_o(next_route_bad),
+      .request_bad_o(request_bad),
+      .rank_bad_o(rank_bad)
+  );
+
+  // Name the neighbours from the node id
   assign neighbour_id[PortNorth] = node_id_i + cld_node_t'(CFG.mesh_x);
   assign neighbour_id[PortEast] = node_id_i + 1'b1;
   assign neighbour_id[PortSouth] = node_id_i - cld_node_t'(CFG.mesh_x);
   assign neighbour_id[PortWest] = node_id_i - 1'b1;
-
-  // Give the route that an entry names for a destination, as the router specification reads it
-  function automatic cld_route_t entry_route(cld_table_entry_t entry, cld_endpoint_t dst,
-                                             cld_node_t here, logic rsp);
-    cld_route_t route;
-    route = '0;
-    if (dst.node == here) begin
-      route.escape = dst.port;
-    end else begin
-      route.unroutable = rsp ? !entry.rsp_valid : !entry.req_valid;
-      route.adaptive   = entry.adaptive;
-      route.escape     = rsp ? entry.rsp_escape : entry.req_escape;
-    end
-    return route;
-  endfunction
-
-  // Check the three route fields that forwarding reads
-  function automatic logic route_differs(cld_route_t actual, cld_route_t wanted);
-    return actual.unroutable != wanted.unroutable || actual.adaptive != wanted.adaptive ||
-        actual.escape != wanted.escape;
-  endfunction
-
-  // Check arriving routes against the own table and the ports of this position
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      cld_route_t wanted;
-      logic       at_dest;
-      logic       escape_bad;
-      at_dest = in_dst_i[p].node == node_id_i;
-      if (p == int'(PortLocal) || port_region_i[p]) begin
-        wanted = entry_route(table_view[in_dst_i[p].node], in_dst_i[p], node_id_i,
-                             in_vc_i[p] >= VcRspEscape);
-      end else begin
-        wanted = in_route_i[p];
-      end
-
-      // An entry is unroutable when it is invalid, or names a port that is absent, faces the
-      // wrong kind of receiver, or faces a region in its adaptive mask
-      escape_bad = int'(wanted.escape) >= NumPorts || !port_present_i[wanted.escape] ||
-          (at_dest ? !ejection[wanted.escape] : ejection[wanted.escape]);
-      wanted.unroutable |= escape_bad ||
-          (wanted.adaptive & (~port_present_i[NumDirs-1:0] | port_region_i[NumDirs-1:0])) != '0;
-      in_route_bad[p] = route_differs(in_route[p], wanted);
-    end
-  end
-
-  // Check the lookahead against the copy of the next router's table
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      cld_route_t wanted;
-      wanted = '0;
-      if (next_port_i[p] < cld_port_t'(NumDirs) && !ejection[next_port_i[p]]) begin
-        wanted = entry_route(copy_view[next_port_i[p][1:0]][next_dst_i[p].node], next_dst_i[p],
-                             neighbour_id[next_port_i[p][1:0]], next_rsp_i[p]);
-        wanted.due = next_due_i[p] + cld_due_t'(3);
-      end
-      next_route_bad[p] = route_differs(next_route[p], wanted) || next_route[p].due != wanted.due;
-    end
-  end
-
-  // Keep no head waiting in the first cycle after reset, when every input VC is still empty,
-  // and check that the registered port ranking is the one of last cycle's credit counts
-  logic [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] credit_last_q;
-  logic                                             rank_bad;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ranked_q      <= 1'b0;
-      credit_last_q <= '0;
-    end else begin
-      ranked_q      <= 1'b1;
-      credit_last_q <= out_credit_i;
-    end
-  end
-
-  always_comb begin
-    rank_bad = 1'b0;
-    for (int w = 0; w < NumVcs; w++) begin
-      for (int o = 0; o < NumPorts; o++) begin
-        for (int other = 0; other < NumPorts; other++) begin
-          logic more;
-          logic fewer;
-          more  = credit_last_q[o][w] > credit_last_q[other][w];
-          fewer = credit_last_q[o][w] < credit_last_q[other][w];
-          rank_bad |= ranked_q && other != o &&
-              (u_route.sel_beats_q[w][o][other] != (o < other ? !fewer : more) ||
-               u_route.sel_beats_high_q[w][o][other] != (o < other ? more : !fewer));
-        end
-      end
-    end
-  end
-
-  // Check every request against the route of its head
-  // Escape and express heads ask for their own VC on the escape port. Adaptive heads ask for
-  // the adaptive VC on a port of the mask, or at the destination with an empty mask on the
-  // ejection port, or else for the escape VC on the escape port.
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        cld_route_t          route;
-        cld_vc_t             escape_vc;
-        logic [NumPorts-1:0] candidate;
-        route = head_route_i[p][v];
-        escape_vc = (v >= int'(VcRspEscape)) ? VcRspEscape : VcReqEscape;
-        candidate = {1'b0, route.adaptive};
-        if (route.adaptive == '0 && int'(route.escape) < NumPorts && ejection[route.escape]) begin
-          candidate[route.escape] = 1'b1;
-        end
-        request_bad[p][v] = req_valid[p][v] && !(head_i[p][v] && ranked_q);
-        if (cld_vc_t'(v) != escape_vc + 1'b1) begin
-          request_bad[p][v] |= req_valid[p][v] != (head_i[p][v] && ranked_q) ||
-              (req_valid[p][v] && (req_vc[p][v] != cld_vc_t'(v) || req_port[p][v] != route.escape));
-        end else if (req_valid[p][v]) begin
-          request_bad[p][v] |= req_vc[p][v] == cld_vc_t'(v) ?
-              (int'(req_port[p][v]) >= NumPorts || !candidate[req_port[p][v]]) :
-              (req_vc[p][v] != escape_vc || req_port[p][v] != route.escape);
-        end
-      end
-    end
-  end
 
   // Follow the watched entry through configuration writes
   // Table 0 is the own table and tables 1 to 4 are the copies of the north, east, south and
@@ -327,24 +245,13 @@ module cld_route_formal
       assert (request_bad == '0);
       assert (!rank_bad);
 `endif
+      assert (!env_bad);
     end
   end
 `endif
 
 `ifndef SYNTHESIS
-  // Same properties for simulation
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_route_bad == '0)
-  else $error("cld_route_formal: arriving route differs from the own table or is not marked");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_route_bad == '0)
-  else $error("cld_route_formal: lookahead route differs from the next router's entry");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) request_bad == '0)
-  else $error("cld_route_formal: request outside the ports the head's route permits");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !rank_bad)
-  else $error("cld_route_formal: port ranking differs from last cycle's credit counts");
-
+  // Same table check for simulation
   assert property (@(posedge clk_i) disable iff (!rst_ni) !table_bad)
   else $error("cld_route_formal: table entry differs from the last write");
 `endif

@@ -13,15 +13,16 @@ module cld_units_formal_tb;
   // Input unit choices
   logic                                           iu_send;
   cld_vc_t                                        iu_send_vc;
+  logic                                           iu_send_head;
   logic                                           iu_send_tail;
   cld_route_t                                     iu_send_route;
   logic         [PayloadWidth-1:0]                iu_send_payload;
   logic                                           iu_mark;
   logic                                           iu_pop;
   cld_vc_t                                        iu_pop_vc;
-  logic                                           iu_alloc;
-  cld_port_t                                      iu_alloc_port;
-  cld_vc_t                                        iu_alloc_vc;
+  logic         [NumVcs-1:0]                      iu_alloc;
+  cld_port_t    [NumVcs-1:0]                      iu_alloc_port;
+  cld_vc_t      [NumVcs-1:0]                      iu_alloc_vc;
   logic         [NumVcs-1:0]                      iu_wait;
   logic                                           iu_report_enable;
   logic         [NumPorts-1:0]                    iu_region_port;
@@ -37,6 +38,8 @@ module cld_units_formal_tb;
   cld_port_t    [NumPorts-1:0][NumVcs-1:0]        sw_port;
   cld_vc_t      [NumPorts-1:0][NumVcs-1:0]        sw_vc;
   logic         [NumPorts-1:0][NumVcs-1:0]        sw_vc_gnt;
+  logic         [NumPorts-1:0]                    sw_read_valid;
+  cld_vc_t      [NumPorts-1:0]                    sw_read_vc;
   logic         [NumPorts-1:0]                    sw_read_head;
   logic         [NumPorts-1:0]                    sw_read_tail;
   cld_route_t   [NumPorts-1:0]                    sw_read_route;
@@ -63,6 +66,9 @@ module cld_units_formal_tb;
   cld_node_t                                      rt_watch_node;
   logic         [2:0]                             rt_watch_table;
   cld_cfgbus_req_t                                rt_cfg;
+  logic         [NumPorts-1:0]                    rt_in_valid;
+  logic         [NumPorts-1:0]                    rt_in_head;
+  logic         [NumPorts-1:0]                    rt_in_tail;
   cld_vc_t      [NumPorts-1:0]                    rt_in_vc;
   cld_route_t   [NumPorts-1:0]                    rt_in_route;
   cld_endpoint_t [NumPorts-1:0]                   rt_in_dst;
@@ -89,6 +95,7 @@ module cld_units_formal_tb;
       .rst_ni(rst_n),
       .send_i(iu_send),
       .send_vc_i(iu_send_vc),
+      .send_head_i(iu_send_head),
       .send_tail_i(iu_send_tail),
       .send_route_i(iu_send_route),
       .send_payload_i(iu_send_payload),
@@ -118,6 +125,8 @@ module cld_units_formal_tb;
       .req_port_i(sw_port),
       .req_vc_i(sw_vc),
       .vc_gnt_i(sw_vc_gnt),
+      .read_valid_i(sw_read_valid),
+      .read_vc_i(sw_read_vc),
       .read_head_i(sw_read_head),
       .read_tail_i(sw_read_tail),
       .read_route_i(sw_read_route),
@@ -150,6 +159,9 @@ module cld_units_formal_tb;
       .watch_node_i(rt_watch_node),
       .watch_table_i(rt_watch_table),
       .cfg_req_i(rt_cfg),
+      .in_valid_i(rt_in_valid),
+      .in_head_i(rt_in_head),
+      .in_tail_i(rt_in_tail),
       .in_vc_i(rt_in_vc),
       .in_route_i(rt_in_route),
       .in_dst_i(rt_in_dst),
@@ -180,7 +192,9 @@ module cld_units_formal_tb;
 
   // Draw a node near the route unit's position
   function automatic cld_node_t draw_node();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return rt_node;
       1: return rt_node + cld_node_t'(1);
       2: return rt_node - cld_node_t'(CldDefaultCfg.mesh_x);
@@ -193,15 +207,18 @@ module cld_units_formal_tb;
     iu_send = ($urandom_range(2) != 0);
     iu_send_vc = ($urandom_range(31) == 0) ? cld_vc_t'(6 + $urandom_range(1)) :
         cld_vc_t'($urandom_range(NumVcs - 1));
+    iu_send_head = 1'($urandom);
     iu_send_tail = ($urandom_range(2) == 0);
     iu_send_route = draw_route(NumPorts);
     iu_send_payload = PayloadWidth'($urandom);
     iu_mark = ($urandom_range(3) == 0);
     iu_pop = ($urandom_range(3) != 0);
     iu_pop_vc = cld_vc_t'($urandom_range(NumVcs - 1));
-    iu_alloc = ($urandom_range(1) == 0);
-    iu_alloc_port = cld_port_t'($urandom_range(NumPorts - 1));
-    iu_alloc_vc = iu_pop_vc;
+    for (int v = 0; v < NumVcs; v++) begin
+      iu_alloc[v] = ($urandom_range(1) == 0);
+      iu_alloc_port[v] = cld_port_t'($urandom_range(NumPorts - 1));
+      iu_alloc_vc[v] = cld_vc_t'(v);
+    end
     iu_wait = NumVcs'($urandom);
   endtask
 
@@ -220,6 +237,8 @@ module cld_units_formal_tb;
         sw_vc[p][v] = cld_vc_t'($urandom_range(NumVcs - 1));
         sw_vc_gnt[p][v] = ($urandom_range(2) != 0);
       end
+      sw_read_valid[p] = 1'($urandom);
+      sw_read_vc[p] = cld_vc_t'($urandom);
       sw_read_head[p] = 1'($urandom);
       sw_read_tail[p] = 1'($urandom);
       sw_read_route[p] = draw_route(NumPorts);
@@ -258,6 +277,9 @@ module cld_units_formal_tb;
     rt_cfg.wdata = $urandom;
     rt_cfg.patience = PatienceWidth'($urandom_range(8));
     for (int p = 0; p < NumPorts; p++) begin
+      rt_in_valid[p] = 1'($urandom);
+      rt_in_head[p] = 1'($urandom);
+      rt_in_tail[p] = 1'($urandom);
       rt_in_vc[p] = cld_vc_t'($urandom_range(NumVcs - 1));
       rt_in_route[p] = draw_route(NumPorts);
       rt_in_dst[p].node = draw_node();
@@ -281,9 +303,9 @@ module cld_units_formal_tb;
   // Count the activity that the run must reach
   always @(posedge clk) begin
     if (rst_n) begin
-      tracked_reads += 32'(u_input.track_popped_q);
+      tracked_reads += 32'(u_input.u_lemma.track_popped_q);
       unit_pops += 32'(u_input.pop != '0);
-      reports += 32'(u_input.credit.report != '0) + 32'(u_vc_alloc.report != '0);
+      reports += 32'(u_input.credit.report != '0) + 32'(u_vc_alloc.u_lemma.report != '0);
       for (int o = 0; o < NumPorts; o++) begin
         switched += 32'(u_switch.sent[o]);
       end
