@@ -87,7 +87,8 @@ module cld_router_formal
   logic                                                         track_sunk_q;
   logic             [SeqWidth-1:0]                              track_in_q;
   logic                                                         track_in_done_q;
-  logic                                                         track_quiet_q;
+  logic             [SeqWidth-1:0]                              track_sunk_out_q;
+  logic             [NumPorts-1:0]                              switch_sunk;
   logic             [SeqWidth-1:0]                              track_out_q;
   cld_port_t                                                    track_out_port_q;
   cld_vc_t                                                      track_out_vc_q;
@@ -112,8 +113,8 @@ module cld_router_formal
   logic             [NumPorts-1:0]                              dropped;
 
   // Router state read by the checks
-  // Every reference into the router is made in this block, so a renamed or moved signal is
-  // changed here only.
+  // Every reference into the router is made in this block and in the lemma instances below,
+  // so a renamed or moved signal is changed there only.
   localparam int unsigned InputLevelWidth = $clog2(VcDepth + 1);
 
   logic          [NumPorts-1:0][ NumVcs-1:0]                 view_active;
@@ -199,6 +200,259 @@ module cld_router_formal
     assign view_front[p] = u_router.gen_input[p].u_input.front_q;
     assign view_buffered[p] = u_router.gen_input[p].u_input.buffered_q;
     assign view_in_here[p] = u_router.gen_input[p].u_input.in_here_q;
+  end
+
+  // Unit lemmas on the units inside the router
+  // Each lemma module computes the lemmas of its unit proof from the unit's own ports and
+  // state, and flags every cycle in which the router drives the unit outside the environment
+  // of that proof. These instances also reach into the router by name.
+  logic [NumPorts-1:0]                                     iu_env_bad;
+  logic [NumPorts-1:0]                                     iu_lemma_bad;
+  logic [NumPorts-1:0][NumVcs-1:0][InputLevelWidth-1:0]     iu_held;
+  logic [NumPorts-1:0][NumVcs-1:0][InputLevelWidth-1:0]     iu_up_level;
+  logic [NumPorts-1:0][NumVcs-1:0]                         iu_up_open;
+  logic [NumPorts-1:0][NumVcs-1:0][2:0]                    iu_up_flits;
+  logic                                                    va_env_bad;
+  logic                                                    va_lemma_bad;
+  logic [NumPorts-1:0][NumVcs-1:0]                         va_held;
+  logic [NumPorts-1:0][NumVcs-1:0]                         va_open;
+  logic [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0]        va_down_level;
+  logic [NumPorts-1:0][NumVcs-1:0][1:0]                    va_unreported;
+  logic                                                    sw_lemma_bad;
+  logic                                                    rt_env_bad;
+  logic                                                    rt_lemma_bad;
+  logic                                                    rt_ranked;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_input_lemma
+    logic                  track_bad;
+    logic [NumVcs-1:0]     front_bad;
+    logic [NumVcs-1:0]     empty_bad;
+    logic [NumVcs-1:0]     level_bad;
+    logic                  credit_bad;
+    logic                  drop_bad;
+    logic                  idle_bad;
+    logic [NumVcs-1:0]     count_bad;
+    logic [NumVcs-1:0]     slot_bad;
+    logic                  place_bad;
+    logic [NumClasses-1:0] report_bad;
+    tag_t                  tag;
+
+    // Follow the flits of the tracked packet
+    assign tag = tag_t'(in_flit[p].payload);
+
+    cld_input_unit_lemma #(
+        .flit_t  (narrow_flit_t),
+        .credit_t(cld_credit_t)
+    ) u_lemma (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flit_i(u_router.in_flit[p]),
+        .credit_i(u_router.in_credit_o[p]),
+        .report_enable_i(u_router.report_enable[p]),
+        .region_port_i(u_router.region_port),
+        .front_valid_i(u_router.front_valid[p]),
+        .front_i(u_router.front[p]),
+        .active_i(u_router.active[p]),
+        .sink_i(u_router.sink[p]),
+        .pop_i(u_router.pop[p]),
+        .alloc_i(u_router.vc_gnt[p]),
+        .read_flit_i(u_router.read_flit[p]),
+        .bad_vc_i(u_router.bad_vc[p]),
+        .idle_i(u_router.input_idle[p]),
+        .view_in_i(u_router.gen_input[p].u_input.in_q),
+        .view_in_here_i(u_router.gen_input[p].u_input.in_here_q),
+        .view_in_valid_i(u_router.gen_input[p].u_input.in_valid_q),
+        .view_in_vc_i(u_router.gen_input[p].u_input.in_vc_q),
+        .view_level_i(u_router.gen_input[p].u_input.level_q),
+        .view_read_slot_i(u_router.gen_input[p].u_input.read_slot_q),
+        .view_write_slot_i(u_router.gen_input[p].u_input.write_slot_q),
+        .view_storage_i(u_router.gen_input[p].u_input.storage_q),
+        .view_buffered_i(u_router.gen_input[p].u_input.buffered_q),
+        .view_front_i(u_router.gen_input[p].u_input.front_q),
+        .view_pending_i(u_router.gen_input[p].u_input.pending),
+        .view_state_i(u_router.gen_input[p].u_input.state_q),
+        .view_out_port_i(u_router.gen_input[p].u_input.out_port_q),
+        .mark_i(in_flit[p].valid && tag.tracked),
+        .up_level_o(iu_up_level[p]),
+        .up_open_o(iu_up_open[p]),
+        .up_flits_o(iu_up_flits[p]),
+        .held_o(iu_held[p]),
+        .env_bad_o(iu_env_bad[p]),
+        .track_bad_o(track_bad),
+        .front_bad_o(front_bad),
+        .empty_bad_o(empty_bad),
+        .level_bad_o(level_bad),
+        .credit_bad_o(credit_bad),
+        .drop_bad_o(drop_bad),
+        .idle_bad_o(idle_bad),
+        .count_bad_o(count_bad),
+        .slot_bad_o(slot_bad),
+        .place_bad_o(place_bad),
+        .report_bad_o(report_bad)
+    );
+
+    assign iu_lemma_bad[p] = track_bad || front_bad != '0 || empty_bad != '0 ||
+        level_bad != '0 || credit_bad || drop_bad || idle_bad || count_bad != '0 ||
+        slot_bad != '0 || place_bad || report_bad != '0;
+  end
+
+  logic [NumPorts-1:0][NumVcs-1:0] va_grant_twice;
+  logic [NumPorts-1:0][NumVcs-1:0] va_grant_held;
+  logic [NumPorts-1:0][NumVcs-1:0] va_hold_bad;
+  logic [NumPorts-1:0][NumVcs-1:0] va_credit_bad;
+  logic [NumPorts-1:0][NumVcs-1:0] va_kind_bad;
+  logic [NumPorts-1:0][NumVcs-1:0] va_reuse_early;
+  logic [NumPorts-1:0][NumVcs-1:0] va_report_bad;
+  logic                            va_idle_bad;
+  logic [NumPorts-1:0]             va_env_port_bad;
+
+  cld_vc_alloc_lemma #(
+      .NUM_PORTS(NumPorts),
+      .credit_t (cld_credit_t)
+  ) u_vc_alloc_lemma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ejection_i(u_router.ejection),
+      .req_valid_i(u_router.vc_req),
+      .req_port_i(u_router.vc_req_port),
+      .req_vc_i(u_router.vc_req_vc),
+      .gnt_i(u_router.vc_gnt),
+      .sent_i(u_router.sent),
+      .sent_vc_i(u_router.sent_vc),
+      .sent_head_i(u_router.sent_head),
+      .sent_tail_i(u_router.sent_tail),
+      .credit_i(u_router.credit_back),
+      .grantable_i(u_router.out_grantable),
+      .has_credit_i(u_router.out_has_credit),
+      .credit_count_i(u_router.out_credit),
+      .idle_i(u_router.outputs_idle),
+      .view_busy_i(u_router.u_vc_alloc.busy_q),
+      .view_credit_i(u_router.u_vc_alloc.credit_q),
+      .view_allocated_i(u_router.u_vc_alloc.allocated),
+      .view_charge_i(u_router.u_vc_alloc.charge),
+      .view_unreported_i(u_router.u_vc_alloc.unreported_q),
+      .granted_o(),
+      .held_o(va_held),
+      .open_o(va_open),
+      .down_level_o(va_down_level),
+      .unreported_o(va_unreported),
+      .env_bad_o(va_env_port_bad),
+      .grant_twice_o(va_grant_twice),
+      .grant_held_o(va_grant_held),
+      .hold_bad_o(va_hold_bad),
+      .credit_bad_o(va_credit_bad),
+      .kind_bad_o(va_kind_bad),
+      .reuse_early_o(va_reuse_early),
+      .report_bad_o(va_report_bad),
+      .idle_bad_o(va_idle_bad)
+  );
+
+  assign va_env_bad = va_env_port_bad != '0;
+  assign va_lemma_bad = va_grant_twice != '0 || va_grant_held != '0 || va_hold_bad != '0 ||
+      va_credit_bad != '0 || va_kind_bad != '0 || va_reuse_early != '0 || va_report_bad != '0 ||
+      va_idle_bad;
+
+  logic [NumPorts-1:0] sw_input_twice;
+  logic [NumPorts-1:0] sw_output_twice;
+  logic [NumPorts-1:0] sw_pop_stray;
+  logic [NumPorts-1:0] sw_sent_bad;
+  logic [NumPorts-1:0] sw_cross_bad;
+  logic [NumPorts-1:0] sw_select_bad;
+
+  cld_sw_alloc_xbar_lemma #(
+      .NUM_PORTS(NumPorts),
+      .flit_t(narrow_flit_t)
+  ) u_switch_lemma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(u_router.sw_req),
+      .req_spec_i(u_router.sw_spec),
+      .req_sink_i(u_router.sw_sink),
+      .req_vc_first_i(u_router.sw_vc_first),
+      .req_head_i(u_router.sw_head),
+      .req_tail_i(u_router.sw_tail),
+      .req_port_i(u_router.sw_port),
+      .req_vc_i(u_router.sw_vc),
+      .vc_gnt_i(u_router.vc_gnt),
+      .read_flit_i(u_router.read_flit),
+      .next_route_i(u_router.next_route),
+      .pop_i(u_router.pop),
+      .sent_i(u_router.sent),
+      .sent_vc_i(u_router.sent_vc),
+      .sent_head_i(u_router.sent_head),
+      .sent_tail_i(u_router.sent_tail),
+      .out_flit_i(out_flit),
+      .view_select_i(u_router.u_switch.select_q),
+      .view_switch_vc_i(u_router.u_switch.switch_vc_q),
+      .input_twice_o(sw_input_twice),
+      .output_twice_o(sw_output_twice),
+      .pop_stray_o(sw_pop_stray),
+      .sent_bad_o(sw_sent_bad),
+      .cross_bad_o(sw_cross_bad),
+      .select_bad_o(sw_select_bad)
+  );
+
+  assign sw_lemma_bad = sw_input_twice != '0 || sw_output_twice != '0 || sw_pop_stray != '0 ||
+      sw_sent_bad != '0 || sw_cross_bad != '0 || sw_select_bad != '0;
+
+  logic [NumPorts-1:0]             rt_in_route_bad;
+  logic [NumPorts-1:0]             rt_next_route_bad;
+  logic [NumPorts-1:0][NumVcs-1:0] rt_request_bad;
+  logic                            rt_rank_bad;
+
+  cld_route_lemma #(
+      .CFG(CFG),
+      .flit_t(narrow_flit_t)
+  ) u_route_lemma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .node_id_i(cld_node_t'(NODE)),
+      .port_present_i(Present),
+      .port_region_i(Region),
+      .in_flit_i(in_flit),
+      .in_route_i(u_router.in_route),
+      .next_dst_i(u_router.next_dst),
+      .next_port_i(u_router.next_port_q),
+      .next_rsp_i(u_router.next_rsp_q),
+      .next_due_i(u_router.next_due),
+      .next_route_i(u_router.next_route),
+      .head_i(u_router.head_routable),
+      .head_route_i(u_router.head_route),
+      .out_credit_i(u_router.out_credit),
+      .req_valid_i(u_router.vc_req),
+      .req_port_i(u_router.vc_req_port),
+      .req_vc_i(u_router.vc_req_vc),
+      .table_view_i(table_view),
+      .copy_view_i(copy_view),
+      .view_sel_beats_i(u_router.u_route.sel_beats_q),
+      .view_sel_beats_high_i(u_router.u_route.sel_beats_high_q),
+      .ranked_o(rt_ranked),
+      .env_bad_o(rt_env_bad),
+      .in_route_bad_o(rt_in_route_bad),
+      .next_route_bad_o(rt_next_route_bad),
+      .request_bad_o(rt_request_bad),
+      .rank_bad_o(rt_rank_bad)
+  );
+
+  assign rt_lemma_bad = rt_in_route_bad != '0 || rt_next_route_bad != '0 ||
+      rt_request_bad != '0 || rt_rank_bad;
+
+  // Take a lemma only while the router has kept every unit inside the environment of its proof
+  // from reset up to this cycle, so a router that leaves it fails the environment check instead
+  // of being ruled out by the lemma.
+  logic env_bad;
+  logic env_kept_q;
+  logic lemma_bad;
+
+  assign env_bad = iu_env_bad != '0 || va_env_bad || rt_env_bad;
+  assign lemma_bad = iu_lemma_bad != '0 || va_lemma_bad || sw_lemma_bad || rt_lemma_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      env_kept_q <= 1'b1;
+    end else begin
+      env_kept_q <= env_kept_q && !env_bad;
+    end
   end
 
   // Rebuild the flit of each switch input from the buffer read of stage 2
@@ -388,21 +642,18 @@ module cld_router_formal
       track_sunk_q     <= 1'b0;
       track_in_q       <= '0;
       track_in_done_q  <= 1'b0;
-      track_quiet_q    <= 1'b0;
+      track_sunk_out_q <= '0;
       track_out_q      <= '0;
       track_out_port_q <= '0;
       track_out_vc_q   <= '0;
     end else begin
-      if (track_in_done_q) begin
-        track_quiet_q <= 1'b1;
-      end
-
       // Free the tag once the packet has left or been sunk whole
       if (track_done) begin
-        track_on_q      <= 1'b0;
-        track_in_q      <= '0;
-        track_in_done_q <= 1'b0;
-        track_out_q     <= '0;
+        track_on_q       <= 1'b0;
+        track_in_q       <= '0;
+        track_in_done_q  <= 1'b0;
+        track_sunk_out_q <= '0;
+        track_out_q      <= '0;
       end
       for (int p = 0; p < NumPorts; p++) begin
         if (in_flit[p].valid && in_tracked[p]) begin
@@ -415,7 +666,13 @@ module cld_router_formal
           end
           track_in_q      <= track_in_q + 1'b1;
           track_in_done_q <= in_flit[p].tail;
-          track_quiet_q   <= 1'b0;
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        tag_t tag;
+        tag = tag_t'(view_switch[p].payload);
+        if (switch_sunk[p] && tag.tracked) begin
+          track_sunk_out_q <= track_sunk_out_q + 1'b1;
         end
       end
       for (int o = 0; o < NumPorts; o++) begin
@@ -505,9 +762,20 @@ module cld_router_formal
   end
 
   // Check the tracked packet at every output
-  // A sunk packet has gone once the router reports idle for a cycle after its tail arrived
+  // A sunk packet has gone once every flit of it has been read in stage 2 and not switched
   assign track_done = track_on_q && track_in_done_q &&
-      (track_sunk_q ? idle && track_quiet_q : track_out_q == track_in_q);
+      (track_sunk_q ? track_sunk_out_q : track_out_q) == track_in_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic selected;
+      selected = 1'b0;
+      for (int o = 0; o < NumPorts; o++) begin
+        selected |= view_select[o][p];
+      end
+      switch_sunk[p] = view_return[p].valid && !selected;
+    end
+  end
   assign track_open = track_out_q != '0 && !(track_in_done_q && track_out_q == track_in_q);
 
   always_comb begin
@@ -854,9 +1122,156 @@ module cld_router_formal
             end
           end
         end
-        chain_bad[o][w] |= open != (view_busy[o][w] && !unsent);
+        chain_bad[o][w] |= open != (view_busy[o][w] && !unsent) || open != va_open[o][w];
       end
     end
+  end
+
+  // Keep the counters of the lemma modules equal to those of the harness, which count the
+  // same flits
+  logic link_bad;
+
+  always_comb begin
+    link_bad = rt_ranked != ranked_q;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        link_bad |= iu_up_open[p][v] != up_open[p][v] || iu_up_flits[p][v] != up_flits_q[p][v] ||
+            LevelWidth'(iu_up_level[p][v]) != up_level[p][v];
+      end
+    end
+  end
+
+  // Count the heads the allocator still sees unreported on each adaptive VC to a router as
+  // those arrived unreported downstream and those between the switch and the link
+  logic [NumPorts-1:0][NumClasses-1:0] unreported_bad;
+
+  always_comb begin
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int unsigned     a;
+        logic            link;
+        logic [1:0]      heads;
+        a = c * ClassVcs + 1;
+        link = o < NumDirs && RouterLinks[o%NumDirs];
+        heads = 2'(down_unreported_q[o][c]) +
+            2'(view_out_valid[o] && view_out_vc_q[o] == cld_vc_t'(a) && view_out_head[o]);
+        for (int p = 0; p < NumPorts; p++) begin
+          heads += 2'(view_select[o][p] && view_switch[p].vc == cld_vc_t'(a) &&
+                      view_switch[p].head);
+        end
+        unreported_bad[o][c] = link ? va_unreported[o][a] != heads :
+            down_unreported_q[o][c] || va_unreported[o][a] != '0;
+      end
+    end
+  end
+
+  // Place the flits of the tracked packet in the router, oldest first
+  // The flits that have entered and not left sit in order in the output register, in the
+  // switch stage and in the input VC of the tracked head, each with its place in the packet,
+  // and all that have left the input VC go the way of the head.
+  logic track_place_bad;
+
+  always_comb begin
+    logic [SeqWidth-1:0] next;
+    logic                known;
+    cld_port_t           way_port;
+    cld_vc_t             way_vc;
+    logic                unpopped;
+
+    track_place_bad = 1'b0;
+    next = track_sunk_q ? track_sunk_out_q : track_out_q;
+    known = track_out_q != '0;
+    way_port = track_out_port_q;
+    way_vc = track_out_vc_q;
+    unpopped = 1'b0;
+
+    // Check the output registers
+    for (int o = 0; o < NumPorts; o++) begin
+      tag_t tag;
+      tag = tag_t'(out_flit[o].payload);
+      if (out_flit[o].valid && tag.tracked) begin
+        track_place_bad |= !track_on_q || track_sunk_q || tag.seq != next ||
+            out_flit[o].head != (tag.seq == '0) ||
+            out_flit[o].tail != (track_in_done_q && tag.seq == track_in_q - 1'b1);
+        if (!known) begin
+          way_port = cld_port_t'(o);
+          way_vc = out_flit[o].vc;
+        end
+        track_place_bad |= cld_port_t'(o) != way_port || out_flit[o].vc != way_vc;
+        known = 1'b1;
+        next += 1'b1;
+      end
+    end
+
+    // Check the switch stage
+    for (int p = 0; p < NumPorts; p++) begin
+      tag_t tag;
+      tag = tag_t'(view_switch[p].payload);
+      if (view_switch[p].valid && tag.tracked) begin
+        logic      selected;
+        cld_port_t to;
+        selected = 1'b0;
+        to = '0;
+        for (int o = 0; o < NumPorts; o++) begin
+          if (view_select[o][p]) begin
+            selected = 1'b1;
+            to = cld_port_t'(o);
+          end
+        end
+        track_place_bad |= !track_on_q || cld_port_t'(p) != track_port_q ||
+            view_return[p].vc != track_vc_q || selected == track_sunk_q ||
+            view_switch[p].head != (tag.seq == '0) ||
+            view_switch[p].tail != (track_in_done_q && tag.seq == track_in_q - 1'b1) ||
+            tag.seq != next;
+        next += 1'b1;
+        if (selected) begin
+          if (!known) begin
+            way_port = to;
+            way_vc = view_switch[p].vc;
+          end
+          track_place_bad |= to != way_port || view_switch[p].vc != way_vc;
+          known = 1'b1;
+        end
+      end
+    end
+
+    // Check the input VCs
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int k = 0; k < Entries; k++) begin
+          entry_t entry;
+          entry = stream[p][v][k];
+          if (entry.valid && entry.tag.tracked) begin
+            track_place_bad |= !track_on_q || cld_port_t'(p) != track_port_q ||
+                cld_vc_t'(v) != track_vc_q || entry.head != (entry.tag.seq == '0) ||
+                entry.tail != (track_in_done_q && entry.tag.seq == track_in_q - 1'b1) ||
+                (entry.head && entry.tag.dst != track_dst_q);
+            track_place_bad |= entry.tag.seq != next;
+            next += 1'b1;
+            unpopped = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Account for every flit in, and hold the way of the head while flits wait behind it
+    if (track_on_q) begin
+      track_place_bad |= next != track_in_q;
+    end
+    if (track_on_q && !track_sunk_q) begin
+      track_place_bad |= track_sunk_out_q != '0 || track_out_q > track_in_q;
+      if (known && unpopped) begin
+        track_place_bad |= !view_active[track_port_q][track_vc_q] ||
+            view_out_port[track_port_q][track_vc_q] != way_port ||
+            view_out_vc[track_port_q][track_vc_q] != way_vc;
+      end
+    end
+    if (track_on_q && track_sunk_q) begin
+      track_place_bad |= track_out_q != '0;
+    end
+    track_place_bad |= !track_on_q && (track_in_q != '0 || track_out_q != '0 ||
+                                       track_sunk_out_q != '0 || track_in_done_q);
+    track_place_bad |= track_in_done_q && !track_on_q;
   end
 
 `ifdef FORMAL
@@ -939,6 +1354,23 @@ module cld_router_formal
       assume (output_register_bad == '0);
       assume (!rank_bad);
 `endif
+`ifdef ASSUME_LEMMAS
+      // Take the unit lemmas, which the unit proofs establish for every reachable state of
+      // their environments
+      assume (!env_kept_q || env_bad || !lemma_bad);
+`endif
+`ifdef CHECK_ENV
+      assert (iu_env_bad == '0);
+      assert (!va_env_bad);
+      assert (!rt_env_bad);
+      assert (env_kept_q);
+      assert (!link_bad);
+`endif
+`ifdef ASSUME_ENV
+      // Take the environment checks as given, because the frame task proves them
+      assume (!env_bad);
+      assume (env_kept_q);
+`endif
 `ifdef CHECK_FRAME
       assert (interleave == '0);
       assert (wrong_port == '0);
@@ -958,6 +1390,7 @@ module cld_router_formal
       assert (holder_bad == '0);
       assert (chain_bad == '0);
       assert (switch_bad == '0);
+      assert (unreported_bad == '0);
 `endif
 `ifdef CHECK_TRACK
       assert (track_bad == '0);
@@ -966,6 +1399,9 @@ module cld_router_formal
 `endif
 `ifdef CHECK_PROGRESS
       assert (slow_grant == '0);
+`endif
+`ifdef CHECK_TRACK_INVARIANTS
+      assert (!track_place_bad);
 `endif
     end
   end
@@ -1026,6 +1462,15 @@ module cld_router_formal
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) switch_bad == '0)
   else $error("cld_router_formal: switch register invariant broken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unreported_bad == '0)
+  else $error("cld_router_formal: unreported heads differ between allocator and links");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !track_place_bad)
+  else $error("cld_router_formal: tracked packet flits out of place");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !env_bad && env_kept_q && !link_bad)
+  else $error("cld_router_formal: unit driven outside the environment of its lemmas");
 `endif
 
 endmodule

@@ -9,6 +9,10 @@ rtl/router/cld_router.sv
 dv/formal/cld_router_check_pkg.sv
 dv/formal/cld_vc_level.sv
 dv/formal/cld_grant_wait.sv
+dv/formal_units/cld_input_unit_lemma.sv
+dv/formal_units/cld_vc_alloc_lemma.sv
+dv/formal_units/cld_sw_alloc_xbar_lemma.sv
+dv/formal_units/cld_route_lemma.sv
 dv/formal/cld_router_formal.sv
 dv/formal/cld_router_formal_tb.sv
 dv/formal/cld_router_checker.sv

@@ -182,7 +182,8 @@ module cld_route_lemma
         request_bad_o[p][v] = req_valid_i[p][v] && !(head_i[p][v] && ranked_q);
         if (cld_vc_t'(v) != escape_vc + 1'b1) begin
           request_bad_o[p][v] |= req_valid_i[p][v] != (head_i[p][v] && ranked_q) ||
-              (req_valid_i[p][v] && (req_vc_i[p][v] != cld_vc_t'(v) || req_port_i[p][v] != route.escape));
+              (req_valid_i[p][v] &&
+               (req_vc_i[p][v] != cld_vc_t'(v) || req_port_i[p][v] != route.escape));
         end else if (req_valid_i[p][v]) begin
           request_bad_o[p][v] |= req_vc_i[p][v] == cld_vc_t'(v) ?
               (int'(req_port_i[p][v]) >= NumPorts || !candidate[req_port_i[p][v]]) :

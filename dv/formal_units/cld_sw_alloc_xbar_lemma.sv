@@ -94,7 +94,8 @@ module cld_sw_alloc_xbar_lemma
         end
       end
       sent_bad_o[o] = sent_i[o] != (select[o] != '0) ||
-          (sent_i[o] && (sent_vc_i[o] != select_vc[o] || sent_head_i[o] != head || sent_tail_i[o] != tail));
+          (sent_i[o] && (sent_vc_i[o] != select_vc[o] || sent_head_i[o] != head ||
+                         sent_tail_i[o] != tail));
     end
   end
 
@@ -134,7 +135,8 @@ module cld_sw_alloc_xbar_lemma
     for (int o = 0; o < NUM_PORTS; o++) begin
       cross_bad_o[o] = out_flit_i[o].valid != expected_q[o].valid ||
           (expected_q[o].valid && out_flit_i[o] != expected_q[o]);
-      select_bad_o[o] = view_select_i[o] != select_q[o] || (select_q[o] & (select_q[o] - 1'b1)) != '0 ||
+      select_bad_o[o] = view_select_i[o] != select_q[o] ||
+          (select_q[o] & (select_q[o] - 1'b1)) != '0 ||
           (used & select_q[o]) != '0;
       used |= select_q[o];
       for (int p = 0; p < NUM_PORTS; p++) begin
