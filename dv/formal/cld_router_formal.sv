@@ -1168,12 +1168,15 @@ module cld_router_formal
   // Place the flits of the tracked packet in the router, oldest first
   // The flits that have entered and not left sit in order in the output register, in the
   // switch stage and in the input VC of the tracked head, each with its place in the packet,
-  // and all that have left the input VC go the way of the head.
+  // all that have left the input VC go the way of the head, and no other flit sits between
+  // its head and its tail.
   logic track_place_bad;
 
   always_comb begin
     logic [SeqWidth-1:0] next;
     logic                known;
+    logic                started;
+    logic                open;
     cld_port_t           way_port;
     cld_vc_t             way_vc;
     logic                unpopped;
@@ -1181,14 +1184,18 @@ module cld_router_formal
     track_place_bad = 1'b0;
     next = track_sunk_q ? track_sunk_out_q : track_out_q;
     known = track_out_q != '0;
+    started = next != '0;
     way_port = track_out_port_q;
     way_vc = track_out_vc_q;
     unpopped = 1'b0;
 
     // Check the output registers
+    open = track_on_q && started && !(track_in_done_q && next == track_in_q);
     for (int o = 0; o < NumPorts; o++) begin
       tag_t tag;
       tag = tag_t'(out_flit[o].payload);
+      track_place_bad |= out_flit[o].valid && !tag.tracked && open && known &&
+          cld_port_t'(o) == way_port && out_flit[o].vc == way_vc;
       if (out_flit[o].valid && tag.tracked) begin
         track_place_bad |= !track_on_q || track_sunk_q || tag.seq != next ||
             out_flit[o].head != (tag.seq == '0) ||
@@ -1199,14 +1206,22 @@ module cld_router_formal
         end
         track_place_bad |= cld_port_t'(o) != way_port || out_flit[o].vc != way_vc;
         known = 1'b1;
+        started = 1'b1;
         next += 1'b1;
       end
     end
 
     // Check the switch stage
+    open = track_on_q && started && !(track_in_done_q && next == track_in_q);
     for (int p = 0; p < NumPorts; p++) begin
       tag_t tag;
       tag = tag_t'(view_switch[p].payload);
+      for (int o = 0; o < NumPorts; o++) begin
+        track_place_bad |= view_switch[p].valid && !tag.tracked && open && known &&
+            view_select[o][p] && cld_port_t'(o) == way_port && view_switch[p].vc == way_vc;
+      end
+      track_place_bad |= view_switch[p].valid && !tag.tracked && open && track_sunk_q &&
+          cld_port_t'(p) == track_port_q && view_return[p].vc == track_vc_q;
       if (view_switch[p].valid && tag.tracked) begin
         logic      selected;
         cld_port_t to;
@@ -1223,6 +1238,7 @@ module cld_router_formal
             view_switch[p].head != (tag.seq == '0) ||
             view_switch[p].tail != (track_in_done_q && tag.seq == track_in_q - 1'b1) ||
             tag.seq != next;
+        started = 1'b1;
         next += 1'b1;
         if (selected) begin
           if (!known) begin
@@ -1236,11 +1252,18 @@ module cld_router_formal
     end
 
     // Check the input VCs
+    open = track_on_q && started && !(track_in_done_q && next == track_in_q);
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         for (int k = 0; k < Entries; k++) begin
           entry_t entry;
           entry = stream[p][v][k];
+          if (cld_port_t'(p) == track_port_q && cld_vc_t'(v) == track_vc_q) begin
+            track_place_bad |= entry.valid && !entry.tag.tracked && open;
+            if (entry.valid && entry.tag.tracked) begin
+              open = !entry.tail;
+            end
+          end
           if (entry.valid && entry.tag.tracked) begin
             track_place_bad |= !track_on_q || cld_port_t'(p) != track_port_q ||
                 cld_vc_t'(v) != track_vc_q || entry.head != (entry.tag.seq == '0) ||
