@@ -32,16 +32,23 @@ that proves each property and how far.
        to the buffer depth, across the mesh
      - ``cld_mesh``
      - Bounded, depth 6
-   * - Every packet leaves once, in order, not interleaved on a VC
-     - ``cld_router/packet``, ``cld_mesh``
-     - Bounded, depth 6
+   * - No packets interleave on an output VC
+     - ``cld_router/frame``
+     - Full proof, k-induction, unit lemmas assumed
    * - Escape and express heads follow the loaded tables, adaptive heads
        the adaptive mask
-     - ``cld_router/packet``, ``cld_mesh``
-     - Bounded, depth 6
+     - ``cld_router/frame``
+     - Full proof, k-induction, unit lemmas assumed
    * - An adaptive head follows an unreported one on a router link only
        after its report
+     - ``cld_router/frame``
+     - Full proof, k-induction, unit lemmas assumed
+   * - Every packet leaves once and in order
      - ``cld_router/packet``
+     - Bounded, depth 6
+   * - Every packet leaves once, in order, not interleaved on a VC, and
+       heads follow the loaded tables, across the mesh
+     - ``cld_mesh``
      - Bounded, depth 6
    * - Every flit written to an input VC is read exactly once and in order,
        none from an empty VC, the front control matches its buffer entry,
@@ -188,8 +195,17 @@ is a k-induction of length 1 with ``smtbmc bitwuzla``, so each property holds
 in every reachable state and not only for a number of steps after reset. Each
 harness asserts, beside its properties, the invariants that make the
 induction close (the vectors marked as invariants below), and those are
-proved too. The router and mesh proofs do not yet take these lemmas as
-assumptions.
+proved too. The router proof takes these lemmas as assumptions on its own
+units (see Unit lemmas in the router proof). The mesh proof does not.
+
+The lemmas of each unit are computed in a module of their own
+(``cld_input_unit_lemma``, ``cld_sw_alloc_xbar_lemma``, ``cld_route_lemma``
+and ``cld_vc_alloc_lemma``). It reads only the unit's ports and registers,
+keeps the counters that the lemmas need, and flags every cycle in which the
+unit is driven outside the environment of its proof (``env_bad``). A unit
+harness places the unit and its lemma module side by side and asserts the
+lemmas and ``env_bad``. The router harness places one lemma module on each
+unit inside the router.
 
 Each harness turns free inputs into the legal traffic that the router would
 give the unit, in the same way as the router harness. Reset is asserted in
@@ -206,17 +222,19 @@ an assumption after the first cycle.
      - The upstream sender sends within four credits per VC, a head only
        with no packet open on its VC, at most five flits per packet, and a
        flit on VC 6 or 7 at any time.
-       Stage 1 pops a VC only with a flit at its front, and only while the
-       VC holds an output VC or sinks, or when its head is allocated or
-       sunk in that cycle. It allocates only a routable head that waits.
+       The marks of a flit that is not valid are free.
+       Stage 1 pops at most one VC, only with a flit at its front, and only
+       while the VC holds an output VC or sinks, or when its head is
+       allocated or sunk in that cycle. It allocates any set of routable
+       heads that wait, each with an output port and VC of its own.
        The report strap and the region ports are free constants.
    * - ``cld_sw_alloc_xbar_formal``
-     - Every request field, the VC grants and the flit read in stage 2 are
-       free in every cycle.
+     - Every request field, the VC grants and the flit read in stage 2,
+       its valid bit and VC included, are free in every cycle.
    * - ``cld_route_formal``
      - The node id, the present and region ports, and the watched table
-       entry are free constants. Configuration accesses, arriving flits,
-       lookahead requests, waiting heads, the ready flags and the credit
+       entry are free constants. Configuration accesses, arriving flits
+       (with every field free), lookahead requests, waiting heads, the ready flags and the credit
        counts are free in every cycle, except that no head waits in the
        first cycle after reset, when every input VC is still empty.
    * - ``cld_vc_alloc_formal``
@@ -376,44 +394,45 @@ assertion, together with the units' own assertions. It fails if fewer than
      - Processor
    * - ``formal_units/cld_input_unit``
      - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 20 s
      - 9 s
-     - 10 s
    * - ``formal_units/cld_sw_alloc_xbar``
      - ``smtbmc bitwuzla``, k-induction, k = 1
+     - 26 s
      - 14 s
-     - 15 s
    * - ``formal_units/cld_route/arrival``
      - ``smtbmc bitwuzla``, k-induction, k = 1
-     - 5 s
+     - 10 s
      - 5 s
    * - ``formal_units/cld_route/lookahead``
      - ``smtbmc bitwuzla``, k-induction, k = 1
-     - 5 s
-     - 5 s
+     - 8 s
+     - 4 s
    * - ``formal_units/cld_route/table``
      - ``smtbmc bitwuzla``, k-induction, k = 1
-     - 46 s
-     - 47 s
+     - 95 s
+     - 40 s
    * - ``formal_units/cld_route/request``
      - ``smtbmc bitwuzla``, k-induction, k = 1
-     - 8 s
-     - 8 s
+     - 14 s
+     - 7 s
    * - ``formal_units/cld_vc_alloc``
      - ``smtbmc bitwuzla``, k-induction, k = 1
-     - 23 s
-     - 24 s
+     - 45 s
+     - 19 s
    * - ``formal_units/sim/cld_units_formal_tb``
      - Verilator
-     - 102 s
-     - 99 s
+     - 156 s
+     - 79 s
 
 These times come from one run of the folder alone
-(``FORMAL_FOLDERS=dv/formal_units``, ``FORMAL_JOBS=1``) while layout,
-synthesis and other proof runs used the rest of the machine. The proofs took
-114 s of processor time together and the simulation 99 s, almost all of it
-the Verilator build, so the folder took 213 s as a whole. In a run before
-the last change to the allocator's grantable flag, under lighter load, the
-proofs took 88 s and the simulation 84 s. Either way the folder is above the
+(``FORMAL_FOLDERS=dv/formal_units``, ``FORMAL_JOBS=2``) after the lemmas
+moved into their own modules, on a machine loaded to about twice its cores
+by layout, synthesis and other proof runs. The proofs took 98 s of processor
+time together and the simulation 79 s, almost all of it the Verilator
+build, and the folder took 261 s of wall time. The processor time is close
+to that of the run before the move (88 s to 114 s of proofs), so the
+separate lemma modules cost nothing measurable. The folder stays above the
 aim of 90 s. The table task is the largest proof, because the
 watched entry is read at a free index of all five tables. With ``smtbmc
 yices`` and ``smtbmc boolector`` the same task had not finished after 100 s,
@@ -484,8 +503,8 @@ route of arriving heads only.
 Not covered by the unit lemmas
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The router and mesh proofs do not take the lemmas as assumptions, so
-  their depth is unchanged.
+- The mesh proof does not take the lemmas as assumptions, so its depth is
+  unchanged.
 - The order in which the arbiters grant (priority, age, express before
   best-effort) is not proved, only which requests may be granted.
 - Port selection is checked for permission only. Which permitted port it
@@ -571,9 +590,10 @@ reach cover below narrows it.
 The tracked packet is chosen by the solver. A free input marks one head as
 tracked, and every flit of that packet carries the tracking bit and its place
 in the packet. The harness counts the tracked flits that enter and leave and
-records the port and VC that the head leaves by. Once the packet has left, or
-has been sunk as unroutable and the router has gone idle, a new packet can be
-tracked.
+records the port and VC that the head leaves by. It also counts the flits of
+a sunk packet as they are read in stage 2 without a crossbar select. Once the
+packet has left, or every flit of it has been sunk as unroutable, a new
+packet can be tracked.
 
 Properties
 ~~~~~~~~~~
@@ -607,25 +627,25 @@ immediate assertion in the proof and by a concurrent assertion in Verilator.
    * - ``interleave``
      - On every output VC a head arrives only with no packet open and a body
        flit only with one open.
-     - ``packet``
+     - ``frame``
    * - ``reuse_early``
      - On a router port no adaptive head arrives while the head before it on
        the same VC is unreported, unless its report comes in that cycle. The
        link rule delivers every report by the last credit of its packet, so
        such a head could only have been granted into a buffer that is not
        empty with a head unreported.
-     - ``packet``
+     - ``frame``
    * - ``wrong_port``
      - A forwarded head had a usable entry. An escape or express head leaves
        by the escape port of the loaded entry for its class, an adaptive head
        by a port of the entry's adaptive mask, and a head for this node by
        its destination port.
-     - ``packet``
+     - ``frame``
    * - ``wrong_route``
      - A head leaving for a router carries the entry of the next router's
        table, as this router's copy holds it, and one leaving for the tile or
        the region carries no route.
-     - ``packet``
+     - ``frame``
    * - ``track_bad``
      - Tracked flits leave exactly once and in order, each only after it has
        entered, none of a sunk packet, all on the output port and VC of the
@@ -649,8 +669,8 @@ immediate assertion in the proof and by a concurrent assertion in Verilator.
        specification gives under VC allocation.
      - ``packet``
 
-The ``packet`` task takes the ``credit`` vectors as assumptions, because the
-``credit`` task proves them (see below).
+The ``frame`` and ``packet`` tasks take the ``credit`` vectors as
+assumptions, because the ``credit`` task proves them (see below).
 
 Proof tasks
 ~~~~~~~~~~~
@@ -667,15 +687,20 @@ Proof tasks
      - ``smtbmc bitwuzla``
      - ``prove``, k-induction with k = 2
      - Full proof
+   * - ``frame``
+     - ``smtbmc bitwuzla``
+     - ``prove``, k-induction with k = 1
+     - Full proof, with the unit lemmas assumed
    * - ``packet``
      - ``abc bmc3``
      - ``bmc``, depth 6
      - Bounded proof, six steps from reset
 
 The ``credit`` task asserts the credit vectors and the invariants below and
-proves them for every reachable state. The ``packet`` task therefore takes
-the same vectors and invariants as assumptions (``ASSUME_CREDIT``) and
-asserts only the framing, routing, tracking and progress vectors. Because
+proves them for every reachable state. The ``frame`` and ``packet`` tasks
+therefore take the same vectors and invariants as assumptions
+(``ASSUME_CREDIT``). ``frame`` asserts the framing and routing vectors, and
+``packet`` the tracking and progress vectors. Because
 both tasks read the same harness with the same assumptions, this removes no
 reachable state, and it cuts the processor time of ``packet`` by more than
 half (see the table below).
@@ -683,8 +708,8 @@ Note that a fault which breaks a credit invariant is then found by
 ``credit`` alone, because the ``packet`` task no longer explores states that
 violate it.
 
-The ``packet`` task finishes the processes (``proc``) and ties off the
-tables before any optimization, so every later pass works on the smaller
+The ``frame`` and ``packet`` tasks finish the processes (``proc``) and tie
+off the tables before any optimization, so every later pass works on the smaller
 design. ``read_slang`` already returns one flat module, so no ``flatten`` is
 needed. The ``credit`` task keeps ``prep`` ahead of the tie-off, because its
 induction step on the model without it had not finished after fifteen
@@ -745,8 +770,45 @@ made the yices induction run past the 1,200 s time-out of the runner, and
 it still ran past ten minutes with the indexed write restored. The same task
 on bitwuzla was proved in 158 s on an otherwise idle core.
 
+.. list-table:: Router formal jobs with the unit lemmas in the router proof
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Task or simulation
+     - Wall
+     - Processor
+     - Result
+   * - ``formal/cld_router/credit``
+     - 280 s
+     - 141 s
+     - PASS
+   * - ``formal/cld_router/frame``
+     - 1,200 s
+     - not recorded
+     - Time-out of the runner
+   * - ``formal/cld_router/frame``, by ``sby`` alone
+     - 1,030 s
+     - 618 s
+     - PASS
+   * - ``formal/cld_router/packet``
+     - 143 s
+     - 136 s
+     - PASS
+
+The first, second and last rows come from one run of the router folder
+alone (``FORMAL_FOLDERS=dv/formal``, ``FORMAL_JOBS=1``) on a machine loaded
+to about twice its cores, in which ``frame`` passed the 1,200 s time-out of
+the runner, so that run of ``make formal`` failed. The third row is the same
+task run by ``sby`` from the repository root, beside one other proof run of
+the same size, under the same load. Its base case took about 2 minutes and
+its induction step about 13 minutes of wall time, and the Yosys front end
+about 2.5 minutes. On the two otherwise idle cores of ``.ci/run`` the task
+should take about its processor time, about half the time-out, but it has
+not been run there, and it is the longest router job. ``packet`` takes less
+than before because it no longer asserts the framing and routing vectors.
+
 The credit proof is inductive with these invariants, which the ``credit``
-task asserts and the ``packet`` task assumes:
+task asserts and the ``frame`` and ``packet`` tasks assume:
 
 - The flits sent on an input VC and not yet credited, at most four, equal
   the flits in its input register and buffer. The buffer level still counts
@@ -767,6 +829,86 @@ task asserts and the ``packet`` task assumes:
   input with a flit pending.
 - The registered credit ranking of port selection is a strict order, except
   in the first cycle after reset, when every input VC is still empty.
+
+Unit lemmas in the router proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``frame`` task proves the framing and routing properties for every
+reachable state, by assume-guarantee reasoning over the unit proofs of
+``dv/formal_units``. The harness places a lemma module on each of the five
+input units, on the VC allocator, on the switch allocator and crossbar and
+on the route unit, wired to the ports and registers of the unit inside the
+router. The task then assumes every lemma of those modules, but only in
+cycles in which the router has kept every unit inside the environment of
+its unit proof from reset on (``env_kept_q`` and no ``env_bad``). It
+asserts in every cycle that the router does so. A router that left the
+environment would therefore fail the environment check, instead of being
+ruled out by a lemma that was never proved for it. The unit proofs assume
+the same reset, asserted in the first cycle only, and their straps are
+constants in the router. The input unit lemma modules follow the flits of
+the tracked packet.
+
+.. list-table:: Assumptions of the frame task and the proofs they rest on
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assumption
+     - Proved by
+     - Obligation in the router
+   * - Input unit lemmas and invariants (``track_bad`` to ``report_bad``)
+       on each input unit
+     - ``formal_units/cld_input_unit``
+     - ``iu_env_bad``, asserted by ``frame``
+   * - VC allocator lemmas and invariants (``grant_twice`` to
+       ``report_bad``)
+     - ``formal_units/cld_vc_alloc``
+     - ``va_env_bad``, asserted by ``frame``
+   * - Switch and crossbar lemmas and invariants (``input_twice`` to
+       ``select_bad``)
+     - ``formal_units/cld_sw_alloc_xbar``
+     - None, because its proof has free inputs
+   * - Route lemmas ``in_route_bad``, ``next_route_bad``,
+       ``request_bad`` and ``rank_bad``
+     - ``formal_units/cld_route`` (``arrival``, ``lookahead``,
+       ``request``)
+     - ``rt_env_bad``, asserted by ``frame``
+   * - Credit vectors and their invariants
+     - ``formal/cld_router/credit``
+     - None
+
+The environment checks are these. Into each input unit, a flit on a VC
+that exists arrives only within the credits and opens a packet exactly when
+none is open, and a packet ends by its fifth flit. At most one VC is popped
+per cycle, only with a flit at its front and only while it holds an output
+VC or sinks or its head is allocated or sunk in that cycle, and only
+routable waiting heads are allocated. The VC allocator sees a flit sent
+only on a held or newly granted output VC with a credit, a head exactly as
+the first flit after a grant, a credit only for a flit downstream, and on a
+router port a report only while a head is unreported and at the latest with
+the credit of the tail. The route unit sees no waiting head in the first
+cycle after reset.
+
+The table lemma of ``cld_route`` is not taken, because the proof script
+replaces the tables by free constants. The other route lemmas depend only on
+the table contents and the inputs of the same cycle, and every table content
+can be loaded over the bus in the unit proof, so they cover the constant
+tables. That step is an argument, not a checked proof. In the same way, that
+every input the environment checks allow is one that the unit harness can
+give is seen by reading the check beside the harness. Each unit harness also
+asserts its check, which shows only the other direction, that the check
+allows everything the harness gives.
+
+Beside the packet invariants (see Depth of the bounded task), the
+``frame`` task asserts three
+invariants that tie the harness to the lemma modules: the upstream counters
+of each input unit lemma equal those of the harness (``link_bad``), the
+open packet that the allocator lemma follows on each output VC is the one
+that the packet state along the switch stage and the output register gives
+(in ``chain_bad``), and the unreported heads that the allocator lemma
+counts on each adaptive VC to a router are those arrived and unreported
+downstream plus those between the switch and the link
+(``unreported_bad``). The harness simulation checks all of these, the
+lemmas and the environment checks by concurrent assertions.
 
 Depth of the bounded task
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -831,23 +973,51 @@ a bounded proof of this harness within the time of ``make formal``, and
 depth 6 is the deepest that fits. Fewer senders make each step cheaper but do not slow its growth, so a
 two-sender task would not fit a deeper step either.
 
-A full proof of the interleaving and routing properties was tried with more
-invariants: the flits of every input VC, oldest first, form packets that
-agree with the VC state and with the packet left open upstream, a stored
-head carries the route its entry gives, every active input VC holds a busy
-output VC of a kind it may take (a permitted one while its head is unsent),
-each busy output VC has exactly one holder, the head and tail marks of the
-flits in flight agree with the downstream packet state, and a head in a
-crossbar input has a permitted output and the next router's route. With
-these, k-induction at k = 1 with bitwuzla and at k = 2 with yices ran for
-more than ten minutes without an answer and was stopped. With the credit
-vectors and their invariants assumed, as in ``packet``, and these invariants
-asserted (``CHECK_PACKET_INVARIANTS``), k-induction at k = 2 with yices
-passed its base case but had not finished the induction step after fifteen
-minutes, and ``abc pdr`` had proved none of the properties after two frames.
-Both were stopped, so no such task is part of ``make formal``. The
-invariants stay in the harness and are checked by concurrent assertions in
-its simulation.
+The framing and routing properties were first tried without the unit
+lemmas. With the packet invariants asserted (``CHECK_PACKET_INVARIANTS``),
+k-induction at k = 1 with bitwuzla and at k = 2 with yices ran for more than
+ten minutes without an answer. With the credit vectors assumed as well,
+k-induction at k = 2 with yices had not finished the induction step after
+fifteen minutes, and at k = 2 with bitwuzla it failed on ``reuse_early``
+after five minutes, with a counterexample that starts from a state no run
+from reset reaches. ``abc pdr`` had proved none of the properties after two
+frames. With the unit lemmas assumed and the invariants below added, the
+same properties close at k = 1 (the ``frame`` task).
+
+The flits of the tracked packet have a placement invariant of their own
+(``track_place_bad``). The flits that have entered and not left sit in
+order, each with its place in the packet, in the output register, in the
+switch stage and in the input VC of the tracked head, with the head and tail
+marks that their places give, and every one that has left the input VC goes
+the way of the head. It holds in the harness simulation, which checks it
+with a concurrent assertion, but it is not asserted by any task of
+``make formal`` (see Exactly-once delivery).
+
+Exactly-once delivery
+~~~~~~~~~~~~~~~~~~~~~
+
+Exactly-once delivery and order (``track_bad``, ``track_twice`` and
+``dropped``) stay bounded at depth 6 in ``packet``, and the arbitration
+bound (``slow_grant``) with them. A full proof was tried by adding the
+tracking vectors and the placement invariant ``track_place_bad`` to the
+assertions of ``frame`` (``CHECK_TRACK`` and ``CHECK_TRACK_INVARIANTS``),
+with k-induction at k = 1 on bitwuzla. Four versions of the invariant were
+run, and each ended within 5 to 6 minutes of processor time (7 to 11
+minutes of wall time on the loaded machine) with a counterexample to the
+induction step from a state that no run from reset reaches:
+
+#. On ``track_bad``, with a flit outside the tracked packet behind its head
+   in the switch stage. The invariant then kept other flits out from
+   between the tracked head and tail.
+#. On ``track_place_bad``, with the tag held and no tracked flit entered.
+   The invariant then tied the tracked packet to the open packet upstream.
+#. On ``track_place_bad``, with a flit count upstream left over on a VC
+   with no packet open. The invariant then bounded those counts.
+#. On ``track_place_bad`` again. This counterexample was not analysed.
+
+Every version holds in the harness simulation, which checks
+``track_place_bad`` with a concurrent assertion. None of these runs is part
+of ``make formal``, so exactly-once delivery and order have no full proof.
 
 Simulation of the same properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -960,11 +1130,16 @@ than weakening it.
 Not covered
 ~~~~~~~~~~~
 
-- Delivery exactly once, interleaving, routing and the arbitration bound are
-  proved for six steps from reset only, against the depth of 13 that a full
-  VC buffer with a five-flit packet across it needs (see above). Within six
-  steps a head can wait at most a few cycles, so ``slow_grant`` never comes
-  near its bound in the proof, and the bound is checked only in simulation.
+- Delivery exactly once, order and the arbitration bound are proved for six
+  steps from reset only, against the depth of 13 that a full VC buffer with
+  a five-flit packet across it needs (see above). Within six steps a head
+  can wait at most a few cycles, so ``slow_grant`` never comes near its
+  bound in the proof, and the bound is checked only in simulation.
+  Interleaving, routing and report order have a full proof (``frame``).
+- The ``frame`` task rests on the unit proofs for the lemmas it assumes and
+  on the ``credit`` task for the credit vectors. The lemma modules are the
+  same source in the unit proofs and in the router harness, so a change to
+  one is a change to both.
 - ``dropped`` checks only the step from the input buffer to the crossbar.
   Elsewhere, a lost body flit shows in the tracked packet only past the
   depth, unless it also breaks a credit invariant.

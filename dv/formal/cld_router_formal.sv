@@ -1294,6 +1294,23 @@ module cld_router_formal
     end
     track_place_bad |= !track_on_q && (track_in_q != '0 || track_out_q != '0 ||
                                        track_sunk_out_q != '0 || track_in_done_q);
+
+    // Count the flits of every open packet upstream from its head
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        track_place_bad |= up_open[p][v] ? up_flits_q[p][v] == '0 ||
+                                          up_flits_q[p][v] > 3'(MaxPacketFlits - 1) :
+                                          up_flits_q[p][v] != '0;
+      end
+    end
+
+    // Keep the packet open upstream until its tail has entered
+    track_place_bad |= track_on_q && (track_in_q == '0 || track_in_q > SeqWidth'(TRACK_FLITS) ||
+                                      (track_in_q == SeqWidth'(TRACK_FLITS) && !track_in_done_q));
+    if (track_on_q && !track_in_done_q) begin
+      track_place_bad |= !up_open[track_port_q][track_vc_q] ||
+          up_flits_q[track_port_q][track_vc_q] != 3'(track_in_q);
+    end
     track_place_bad |= track_in_done_q && !track_on_q;
   end
 
