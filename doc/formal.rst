@@ -234,9 +234,10 @@ an assumption after the first cycle.
    * - ``cld_route_formal``
      - The node id, the present and region ports, and the watched table
        entry are free constants. Configuration accesses, arriving flits
-       (with every field free), lookahead requests, waiting heads, the ready flags and the credit
-       counts are free in every cycle, except that no head waits in the
-       first cycle after reset, when every input VC is still empty.
+       (with every field free), lookahead requests, waiting heads, the
+       ready flags and the credit counts are free in every cycle, except
+       that no head waits in the first cycle after reset, when every input
+       VC is still empty.
    * - ``cld_vc_alloc_formal``
      - Requests are free. A flit is sent only on an output VC that is held
        or granted in that cycle and has a credit, and the first flit after
@@ -794,13 +795,18 @@ on bitwuzla was proved in 158 s on an otherwise idle core.
      - 143 s
      - 136 s
      - PASS
+   * - ``formal/sim/cld_router_formal_tb``
+     - 169 s
+     - 118 s
+     - PASS
 
-The first, second and last rows come from one run of the router folder
-alone (``FORMAL_FOLDERS=dv/formal``, ``FORMAL_JOBS=1``) on a machine loaded
-to about twice its cores, in which ``frame`` passed the 1,200 s time-out of
-the runner, so that run of ``make formal`` failed. The third row is the same
+All rows but the third come from one run of the router folder alone
+(``FORMAL_FOLDERS=dv/formal``, ``FORMAL_JOBS=1``) on a machine loaded to
+about twice its cores, which took 1,792 s. In it ``frame`` passed the
+1,200 s time-out of the runner, so the run failed. The third row is the same
 task run by ``sby`` from the repository root, beside one other proof run of
-the same size, under the same load. Its base case took about 2 minutes and
+the same size, under the same load, on the harness just before the change
+that lets a sunk tracked packet go once all its flits are sunk. Its base case took about 2 minutes and
 its induction step about 13 minutes of wall time, and the Yosys front end
 about 2.5 minutes. On the two otherwise idle cores of ``.ci/run`` the task
 should take about its processor time, about half the time-out, but it has
