@@ -788,8 +788,8 @@ on bitwuzla was proved in 158 s on an otherwise idle core.
      - not recorded
      - Time-out of the runner
    * - ``formal/cld_router/frame``, by ``sby`` alone
-     - 1,030 s
-     - 618 s
+     - 769 s
+     - 637 s
      - PASS
    * - ``formal/cld_router/packet``
      - 143 s
@@ -804,13 +804,15 @@ All rows but the third come from one run of the router folder alone
 (``FORMAL_FOLDERS=dv/formal``, ``FORMAL_JOBS=1``) on a machine loaded to
 about twice its cores, which took 1,792 s. In it ``frame`` passed the
 1,200 s time-out of the runner, so the run failed. The third row is the same
-task run by ``sby`` from the repository root, beside one other proof run of
-the same size, under the same load, on the harness just before the change
-that lets a sunk tracked packet go once all its flits are sunk. Its base case took about 2 minutes and
-its induction step about 13 minutes of wall time, and the Yosys front end
-about 2.5 minutes. On the two otherwise idle cores of ``.ci/run`` the task
-should take about its processor time, about half the time-out, but it has
-not been run there, and it is the longest router job. ``packet`` takes less
+task run afterwards by ``sby`` from the repository root, beside one other
+proof run of the same size, under the same load. Its Yosys front end and
+base case took about 2 minutes and its induction step about 10.5 minutes of
+wall time. An earlier run of the task took 1,030 s of wall time and 618 s of
+processor time, and a run with ``prep`` ahead of the table tie-off, as in
+``credit``, took 636 s of processor time, so ``prep`` does not help here. On
+the two otherwise idle cores of ``.ci/run`` the task should take about its
+processor time, about half the time-out, but it has not been run there, and
+it is the longest router job. ``packet`` takes less
 than before because it no longer asserts the framing and routing vectors.
 
 The credit proof is inductive with these invariants, which the ``credit``
