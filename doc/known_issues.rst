@@ -161,21 +161,23 @@ Targets not yet measured
 Features not yet built
 ----------------------
 
-- The router proof of exactly-once delivery, interleaving, table-following
-  routes and the arbitration bound is bounded at six steps from reset
-  (``make formal``). A full VC buffer with a five-flit packet across it and
-  its credits back needs depth 13, which the router reach cover
-  (``dv/formal/reach``, run by hand) reaches in step 12. Each added step
-  costs seven to fifteen times the one before it. Only the credit properties
-  have a full proof (k-induction). k-induction and abc pdr of the framing
-  properties did not finish.
+- The router proof of exactly-once delivery, order and the arbitration bound is
+  bounded at six steps from reset (``make formal``, task ``packet``). A full VC buffer
+  with a five-flit packet across it and its credits back needs depth 13, which the
+  router reach cover (``dv/formal/reach``, run by hand) reaches in step 12. Each added
+  step costs seven to fifteen times the one before it. k-induction of the tracked packet
+  with the unit lemmas assumed and a placement invariant ended in counterexamples to the
+  induction step in four attempts and is not part of ``make formal``.
+  Interleaving, table-following routes and report order have a full proof by
+  k-induction with the unit lemmas assumed (task ``frame``).
 - The 3x3 mesh proof is bounded at depth 6, which reaches the first hop. The
   crossing around the region under contention and the delivery bound are
   checked only in the Verilator run of the same harness. Depth 8 of the free
   task, and depth 30 of a delivery setting even with two sources, did not
   finish, because each step costs four to thirty times the one before it.
-- The router unit lemmas (``dv/formal_units``) are not yet used as
-  assumptions in the router or mesh proof, so those stay bounded at depth 6.
+- The router unit lemmas (``dv/formal_units``) are used as assumptions in the
+  router proof (task ``frame``) but not in the mesh proof, which stays bounded at
+  depth 6.
 - The unit lemma folder takes 170 s to 213 s of processor time (88 s to
   114 s of proofs, the rest the Verilator build of its simulation), above
   the 90 s aimed at for it.
@@ -221,6 +223,14 @@ Weaknesses
   proves, so the credit-not-decremented deliberate test bug passes it and is
   caught by the credit task alone, in its induction step. The packet task is
   sound only while the credit task passes.
+- The router frame task assumes the unit lemmas on the units inside the router, and
+  the credit properties. It is sound only while the unit proofs and the credit task
+  pass. The route lemmas are taken on tables that the proof script replaces by free
+  constants, which the route unit proof reaches only through bus writes. That they
+  cover the constant tables is argued in :doc:`formal`, not checked.
+- The router frame task is the longest router proof (637 s of processor time
+  alone, 1,200 s under a load of twice the cores, where it reached the task
+  time-out), so under load it can fail ``make formal`` by time.
 - The dropped-flit check of the router proof covers only the step from an
   input buffer to the crossbar.
 - The mesh proof's credit sum reads signals inside the routers and is
