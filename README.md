@@ -271,11 +271,13 @@ tile port to an access point and one back (`make gate-stream`).
 `make formal` proves by k-induction that one router, with every port, all
 six VCs and free tables, never returns a spare credit, never lets a credit
 count pass four, never sends a flit into a full buffer and never grants a
-held VC. Exactly-once delivery of a tracked packet, flit order,
-interleaving, table-following escape and express routes and the arbitration
-bound are proved bounded at six steps from reset on that router, and the
-same properties, with a credit sum on every router output VC, across a 3x3
-mesh with a 1x1 region at depth 6. Per-ID write response order, reserved entries and no loss or
+held VC. With the unit lemmas below assumed on the units inside it, the
+same router is proved by k-induction never to interleave packets on a VC, to
+send every escape and express head by its table's port, and to report every
+adaptive packet before its tail leaves. Exactly-once delivery of a tracked
+packet, flit order and the arbitration bound are proved bounded at six steps
+from reset on that router, and the router properties, with a credit sum on
+every router output VC, across a 3x3 mesh with a 1x1 region at depth 6. Per-ID write response order, reserved entries and no loss or
 duplication are proved by induction on the reorder buffer at four write
 entries. The same read properties are proved bounded at eight slots, to
 depth 11 for one ID, which reaches two chunks of one ID answering in reverse
@@ -291,8 +293,9 @@ and output on the VC its input holds; the route unit follows the loaded
 table and marks every unroutable entry; and the VC allocator keeps one
 holder per output VC, credits within zero and four, and grants an adaptive
 VC to a router into a non-empty buffer only when every head sent on it has
-been reported. The lemmas are not yet assumed by the router and mesh
-proofs. The
+been reported. The router tasks assume the lemmas only while every unit is
+driven inside the environment its own proof allowed, and assert that
+environment. The mesh proof does not use them. The
 bounded router task assumes the credit properties that the induction proves,
 and a dropped-flit check finds a flit lost between buffer and crossbar
 within the depth. Each harness also runs in Verilator with the properties as
