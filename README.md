@@ -273,8 +273,8 @@ six VCs and free tables, never returns a spare credit, never lets a credit
 count pass four, never sends a flit into a full buffer and never grants a
 held VC. With the unit lemmas below assumed on the units inside it, the
 same router is proved by k-induction never to interleave packets on a VC, to
-send every escape and express head by its table's port, and to report every
-adaptive packet before its tail leaves. Exactly-once delivery of a tracked
+send every head by a port its table allows, and never to send an adaptive
+head on a VC whose head before it is still unreported. Exactly-once delivery of a tracked
 packet, flit order and the arbitration bound are proved bounded at six steps
 from reset on that router, and the router properties, with a credit sum on
 every router output VC, across a 3x3 mesh with a 1x1 region at depth 6. Per-ID write response order, reserved entries and no loss or
