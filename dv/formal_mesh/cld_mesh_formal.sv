@@ -59,6 +59,17 @@ module cld_mesh_formal
     return ep;
   endfunction
 
+  function automatic cld_vc_t adaptive_vc_of(int c);
+    return (c == 0) ? VcReqAdaptive : VcRspAdaptive;
+  endfunction
+
+  // Output directions that lead to another router
+  function automatic logic router_link(int n, int d);
+    int other;
+    other = neighbour(MeshCfg, n, d);
+    return node_live(MeshCfg, n) && other >= 0 && node_live(MeshCfg, other);
+  endfunction
+
   typedef mesh_tag_t tag_t;
   typedef mesh_flit_t narrow_flit_t;
 
@@ -104,6 +115,7 @@ module cld_mesh_formal
   logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0] link_open_q;
   logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0][EndpointIndexWidth-1:0] link_src_q;
   logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0][SeqWidth-1:0] link_seq_q;
+  logic [Nodes-1:0][NumDirs-1:0][NumClasses-1:0] link_unreported_q;
 
   // Tracked packet
   logic mark_taken_q;
@@ -137,6 +149,9 @@ module cld_mesh_formal
   logic [Nodes-1:0][NumPorts-1:0][NumVcs-1:0] misorder;
   logic [Nodes-1:0][NumPorts-1:0] wrong_port;
   logic [Nodes-1:0][NumPorts-1:0] wrong_vc;
+  logic [Nodes-1:0][NumDirs-1:0][NumClasses-1:0] reuse_early;
+  logic [Nodes-1:0][NumDirs-1:0][NumClasses-1:0] report_stray;
+  logic [Nodes-1:0][NumDirs-1:0][NumClasses-1:0] report_late;
   logic [Endpoints-1:0] src_spare;
   logic [Endpoints-1:0] misdelivered;
   logic mark_lost;
@@ -448,6 +463,27 @@ module cld_mesh_formal
     end
   end
 
+  // Track unreported adaptive heads on the links between routers
+  // A report in the cycle of a new head belongs to the head before it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_unreported_q <= '0;
+    end else begin
+      for (int n = 0; n < Nodes; n++) begin
+        for (int d = 0; d < NumDirs; d++) begin
+          for (int c = 0; c < NumClasses; c++) begin
+            if (out_flit[n][d].valid && out_flit[n][d].head &&
+                out_flit[n][d].vc == adaptive_vc_of(c)) begin
+              link_unreported_q[n][d][c] <= 1'b1;
+            end else if (out_credit[n][d].report[c]) begin
+              link_unreported_q[n][d][c] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Follow the tracked packet
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,6 +602,33 @@ module cld_mesh_formal
     end
   end
 
+  // Evaluate the report checks of the links between routers
+  // A router may grant an adaptive VC again into a buffer that is not empty only after the
+  // report of the head before, and the receiver reports that head at the latest with the
+  // credit that empties its VC.
+  always_comb begin
+    for (int n = 0; n < Nodes; n++) begin
+      for (int d = 0; d < NumDirs; d++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          logic head;
+          logic report;
+          logic emptied;
+          cld_vc_t vc;
+          vc = adaptive_vc_of(c);
+          head = out_flit[n][d].valid && out_flit[n][d].head && out_flit[n][d].vc == vc;
+          report = out_credit[n][d].report[c];
+          emptied = out_credit[n][d].valid && out_credit[n][d].vc == vc &&
+              !(out_flit[n][d].valid && out_flit[n][d].vc == vc) &&
+              link_level_q[n][d][vc] == CreditWidth'(1) && !link_open_q[n][d][vc];
+          reuse_early[n][d][c] = router_link(n, d) && head && link_unreported_q[n][d][c] && !report;
+          report_stray[n][d][c] = report && !(router_link(n, d) && link_unreported_q[n][d][c]);
+          report_late[n][d][c] = router_link(n, d) && emptied && link_unreported_q[n][d][c] &&
+              !report;
+        end
+      end
+    end
+  end
+
   // Evaluate the endpoint checks
   always_comb begin
     mark_lost  = 1'b0;
@@ -678,6 +741,9 @@ module cld_mesh_formal
       assert (misorder == '0);
       assert (wrong_port == '0);
       assert (wrong_vc == '0);
+      assert (reuse_early == '0);
+      assert (report_stray == '0);
+      assert (report_late == '0);
       assert (misdelivered == '0);
       assert (!mark_lost);
       assert (!mark_extra);

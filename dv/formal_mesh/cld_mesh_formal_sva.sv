@@ -4,6 +4,8 @@ module cld_mesh_formal_sva #(
     parameter int unsigned NODES = 9,
     parameter int unsigned PORTS = 5,
     parameter int unsigned VCS = 6,
+    parameter int unsigned DIRS = 4,
+    parameter int unsigned CLASSES = 2,
     parameter int unsigned ENDPOINTS = 12
 ) (
     input logic clk_i,
@@ -14,6 +16,9 @@ module cld_mesh_formal_sva #(
     input logic [NODES-1:0][PORTS-1:0][VCS-1:0] misorder,
     input logic [NODES-1:0][PORTS-1:0] wrong_port,
     input logic [NODES-1:0][PORTS-1:0] wrong_vc,
+    input logic [NODES-1:0][DIRS-1:0][CLASSES-1:0] reuse_early,
+    input logic [NODES-1:0][DIRS-1:0][CLASSES-1:0] report_stray,
+    input logic [NODES-1:0][DIRS-1:0][CLASSES-1:0] report_late,
     input logic [ENDPOINTS-1:0] src_spare,
     input logic [ENDPOINTS-1:0] misdelivered,
     input logic mark_lost,
@@ -40,6 +45,15 @@ module cld_mesh_formal_sva #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) wrong_vc == '0)
   else $error("cld_mesh_formal: tracked head changed class or left escape or express");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reuse_early == '0)
+  else $error("cld_mesh_formal: adaptive head sent behind an unreported head");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_stray == '0)
+  else $error("cld_mesh_formal: report without an unreported head on its link");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_late == '0)
+  else $error("cld_mesh_formal: head not reported by the credit that empties its VC");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) misdelivered == '0)
   else $error("cld_mesh_formal: flit delivered to another endpoint");
 
@@ -58,6 +72,8 @@ bind cld_mesh_formal cld_mesh_formal_sva #(
     .NODES(Nodes),
     .PORTS(NumPorts),
     .VCS(NumVcs),
+    .DIRS(NumDirs),
+    .CLASSES(NumClasses),
     .ENDPOINTS(Endpoints)
 ) u_sva (
     .clk_i(clk_i),
@@ -68,6 +84,9 @@ bind cld_mesh_formal cld_mesh_formal_sva #(
     .misorder(misorder),
     .wrong_port(wrong_port),
     .wrong_vc(wrong_vc),
+    .reuse_early(reuse_early),
+    .report_stray(report_stray),
+    .report_late(report_late),
     .src_spare(src_spare),
     .misdelivered(misdelivered),
     .mark_lost(mark_lost),

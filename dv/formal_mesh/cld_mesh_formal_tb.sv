@@ -25,6 +25,7 @@ module cld_mesh_formal_tb;
   choice_t [1:0] choice;
   logic episode_ready;
   int unsigned delivered[2];
+  int unsigned reports;
   int unsigned episodes;
 
   // Free traffic without a stop
@@ -79,6 +80,15 @@ module cld_mesh_formal_tb;
     end
   end
 
+  // Count allocation reports between routers in the free run
+  always @(posedge clk) begin
+    for (int n = 0; n < 9; n++) begin
+      for (int d = 0; d < 4; d++) begin
+        if (rst_n[0]) reports += $countones(u_free.out_credit[n][d].report);
+      end
+    end
+  end
+
   // Clock
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -112,6 +122,7 @@ module cld_mesh_formal_tb;
   initial begin
     delivered[0] = 0;
     delivered[1] = 0;
+    reports = 0;
     episodes = 0;
     episode_ready = 1'b1;
     adaptive = 2'b00;
@@ -140,12 +151,15 @@ module cld_mesh_formal_tb;
       end
       if (c % 5000 == 0) begin
         $display(
-            "cld_mesh_formal_tb: cycle %0d, %0d flits delivered in the free run, %0d in %0d episodes",
-            c, delivered[0], delivered[1], episodes);
+            "cld_mesh_formal_tb: cycle %0d, %0d flits and %0d reports in the free run, %0d flits in %0d episodes",
+            c, delivered[0], reports, delivered[1], episodes);
       end
     end
     if (delivered[0] < Cycles / 4 || delivered[1] < episodes) begin
       $error("cld_mesh_formal_tb: only %0d and %0d flits delivered", delivered[0], delivered[1]);
+    end
+    if (reports < Cycles / 20) begin
+      $error("cld_mesh_formal_tb: only %0d allocation reports between routers", reports);
     end
     $display("cld_mesh_formal_tb: PASS");
     $finish;

@@ -32,15 +32,17 @@ PY
 
 while read -r patch sby_file task; do
   case "$patch" in '' | '#'*) continue ;; esac
-  [ -n "$only" ] && [ "$patch" != "$only" ] && continue
+  [ -n "$only" ] && [ "$patch" != "$only" ] && [ "$(basename "$patch")" != "$only" ] && continue
   name=$(basename "$patch" .patch)
-  copy="$build_root/$name"
+  copy="$build_root/$name-$(basename "$sby_file" .sby)"
+  patch_file=$folder/faults/$patch
+  [ "$patch" != "${patch#*/}" ] && patch_file=$patch
 
   # Apply the bug to a copy of the sources
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv "$copy/"
-  if ! patch -s -p1 -d "$copy" <"$folder/faults/$patch"; then
+  if ! patch -s -p1 -d "$copy" <"$patch_file"; then
     echo "[FAIL] $name: patch does not apply"
     missed=$((missed + 1))
     continue
@@ -56,6 +58,10 @@ while read -r patch sby_file task; do
   output=$(grep -o "Output [0-9]* of miter" "$copy/proof.log" | head -n 1 | awk '{print $2}')
   if [ -n "$output" ]; then
     frame="$frame, $(failed_line "$copy/proof/model" "$output")"
+  fi
+  # Take the assertion that smtbmc names, where abc gave none
+  if [ -z "$frame" ]; then
+    frame=$(grep -m1 -o "Assert failed in [^ ]* [^ ]*" "$copy/proof.log" | sed 's/Assert failed in //')
   fi
 
   # Count a failed assertion as caught even where the trace could not be written
