@@ -48,6 +48,10 @@ while read -r patch sby_file task; do
     continue
   fi
 
+  # Write no trace of a failure, because replaying the mesh trace in yosys-smtbmc took
+  # more than 6 GB and several minutes, and the failed assertion is named without it
+  sed -i 's/^\[options\]$/[options]\nvcd off/' "$copy/$sby_file"
+
   # Expect the proof to fail
   echo "[run] $name against $sby_file $task"
   start=$SECONDS
