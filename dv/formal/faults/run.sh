@@ -12,13 +12,15 @@ missed=0
 outside_passed=0
 
 # Fault patch, proof file and its tasks, each named from the repository root without its
-# extension. A proof file without tasks is given as "-". A task marked "~" does not check the
-# faulty part, so it is run for the record and its pass is not a miss.
+# extension. A proof file without tasks is given as "-". A task marked "~" assumes the lemma
+# or invariant that the fault breaks, or checks nothing of the faulty part, so it is run for
+# the record and its pass is not a miss.
 faults=(
-  "dv/formal/faults/credit_not_decremented dv/formal/cld_router credit ~packet"
-  "dv/formal/faults/lost_flit dv/formal/cld_router ~credit packet"
-  "dv/formal/faults/wrong_escape_port dv/formal/cld_router ~credit packet"
-  "dv/formal/faults/report_ignored dv/formal/cld_router ~credit packet"
+  "dv/formal/faults/lost_flit dv/formal/cld_router ~frame packet ~credit"
+  "dv/formal/faults/wrong_escape_port dv/formal/cld_router ~frame ~packet ~credit"
+  "dv/formal/faults/report_ignored dv/formal/cld_router ~frame ~packet ~credit"
+  "dv/formal/faults/credit_not_decremented dv/formal/cld_router ~frame ~packet credit"
+  "dv/formal/faults/switch_port_stale dv/formal/cld_router frame ~packet ~credit"
   "dv/formal/faults/credit_not_decremented dv/formal_units/cld_vc_alloc -"
   "dv/formal/faults/lost_flit dv/formal_units/cld_sw_alloc_xbar -"
   "dv/formal/faults/wrong_escape_port dv/formal_units/cld_route arrival"
