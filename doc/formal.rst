@@ -47,9 +47,15 @@ that proves each property and how far.
      - ``cld_router/packet``
      - Bounded, depth 6
    * - Every packet leaves once, in order, not interleaved on a VC, and
-       heads follow the loaded tables, across the mesh
+       heads follow the loaded tables and the report rule, across the mesh
      - ``cld_mesh``
      - Bounded, depth 6
+   * - Every link of the 3x3 mesh joins the right router ports, so each
+       flit, credit and report crosses once, in its cycle and unchanged,
+       and every router gets its own straps, reset and configuration
+       request
+     - ``cld_mesh_link``
+     - Full proof, k-induction
    * - Every flit written to an input VC is read exactly once and in order,
        none from an empty VC, the front control matches its buffer entry,
        and no level passes four
@@ -445,60 +451,8 @@ one task took 42 s with bitwuzla and 73 s with yices.
 Planted faults of the unit lemmas
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit proof was run once against a deliberate test bug on a copy of the
-sources, with ``FAULT_FOLDER=dv/formal_units dv/formal/faults/run.sh`` (see
-Planted faults under One router). An induction proof that fails to close
-is counted as caught when its counterexample breaks a property or an
-invariant. Because such a counterexample need not start from reset, every
-result was also checked by hand with a bounded run of the same task on the
-faulty copy (its ``.sby`` file with ``mode bmc`` and ``depth 8``), which
-gives a trace from reset. The bounded run names the first step that fails
-and every assertion that fails in it.
-
-.. list-table:: Planted faults of the unit lemmas
-   :header-rows: 1
-   :widths: 22 34 14 30
-
-   * - Patch
-     - Fault
-     - Task
-     - Result
-   * - ``dv/formal_units/faults/flit_lost``
-     - ``cld_input_unit`` lowers the level of a VC on a read even when a
-       flit arrives in the same cycle, so the arriving flit is lost.
-     - ``cld_input_unit``
-     - Caught. The induction breaks ``count_bad``. The bounded run fails at
-       step 4 on ``count_bad`` and ``slot_bad``, and without the invariants
-       on ``idle_bad`` in the same step.
-   * - ``dv/formal/faults/lost_flit``
-     - ``cld_sw_alloc_xbar`` pops a flit that won its input but lost the
-       output port.
-     - ``cld_sw_alloc_xbar``
-     - Caught. The induction breaks ``pop_stray``, and the bounded run fails
-       at step 1 on ``sent_bad``.
-   * - ``dv/formal/faults/wrong_escape_port``
-     - ``cld_route`` gives a head from the tile or a region the escape port
-       of the other class.
-     - ``cld_route/arrival``
-     - Caught. The induction and the bounded run (step 2) break
-       ``in_route_bad``.
-   * - ``dv/formal/faults/credit_not_decremented``
-     - ``cld_vc_alloc`` keeps the credit count when a flit is sent.
-     - ``cld_vc_alloc``
-     - Caught. The induction and the bounded run (step 3) break
-       ``credit_bad``.
-   * - ``dv/formal_units/faults/report_ignored``
-     - ``cld_vc_alloc`` does not mark a head sent on an adaptive VC as
-       unreported, so the VC is granted again while the report is
-       outstanding.
-     - ``cld_vc_alloc``
-     - Caught. The induction breaks ``report_bad``. The bounded run fails at
-       step 2 on ``report_bad``, and without that invariant on
-       ``reuse_early`` in the same step.
-
-The other route tasks (``lookahead``, ``table`` and ``request``) passed
-against ``wrong_escape_port``, as expected, because the fault is in the
-route of arriving heads only.
+The planted faults of the unit lemmas and their results are listed with
+those of the router and mesh proofs under Planted faults.
 
 
 Not covered by the unit lemmas
@@ -1056,65 +1010,6 @@ escape and express heads. The route rules are written from the router
 specification and are not shared with ``cld_route``, so the checks stay an
 independent statement of the table rules.
 
-Planted faults
-~~~~~~~~~~~~~~
-
-Each task was run once against deliberate test bugs, each applied to a copy
-of the sources by ``dv/formal/faults/run.sh``, which you run by hand. The
-patches in ``dv/formal/faults`` are these planted faults. They are never
-applied to the design, and the script is not part of ``make formal``. It
-runs every row of its list, or only the faults named in ``FAULTS``, or only
-the proofs of one folder named in ``FAULT_FOLDER`` (for example
-``dv/formal_units``), and exits non-zero when a fault is not caught. A fault counts as caught when the
-task ends in FAIL, or in an undecided induction with a counterexample to the
-induction step.
-
-The results below were taken on the router before adaptive VC reuse, with
-the front register of stage 1 and the tables tied off. They have not been
-run again on the router with allocation reports, and the patch
-``credit_not_decremented`` has since been moved to the new credit update of
-``cld_vc_alloc`` (the same one-line fault).
-
-.. list-table:: Planted faults
-   :header-rows: 1
-   :widths: 22 34 12 32
-
-   * - Patch
-     - Fault
-     - Task
-     - Result
-   * - ``credit_not_decremented``
-     - ``cld_vc_alloc`` keeps the credit count when a flit is sent.
-     - ``credit``
-     - Caught. The induction step breaks the output credit invariant
-       (``output_count_bad``). The base case, two steps deep, is too short
-       to show it.
-   * - ``credit_not_decremented``
-     - Same fault
-     - ``packet``
-     - Not caught. The task passed, because it assumes the output credit
-       invariant that the fault breaks.
-   * - ``wrong_escape_port``
-     - ``cld_route`` gives a head from the tile or the region the escape port
-       of the other class.
-     - ``packet``
-     - Caught at step 4 by ``wrong_port``
-   * - ``lost_flit``
-     - ``cld_sw_alloc_xbar`` pops a flit that won its input but lost the
-       output port.
-     - ``packet``
-     - Caught at step 4 by ``dropped``
-
-Before the ``packet`` task assumed the credit vectors, the same faults were
-run against it on the same router. ``credit_not_decremented`` was then
-caught at step 4 by ``output_count_bad``, ``wrong_escape_port`` at step 4 by
-``wrong_port``, and ``lost_flit`` was not caught, because a lost body flit
-shows in the tracked packet only when a later flit of its packet reaches
-the output, which takes more than six steps. It was not caught either with
-the credit vectors assumed and without ``dropped``. The ``dropped`` vector
-was added for that reason. It checks the step from the input buffer to the crossbar
-directly, so a flit lost there is found within the depth.
-
 Reading the design
 ~~~~~~~~~~~~~~~~~~
 
@@ -1168,17 +1063,183 @@ Not covered
 - The bound checker does not carry the tracked-packet check. The router
   testbench's scoreboard checks exactly-once delivery and order instead.
 
-Mesh proof
-----------
+3x3 mesh
+--------
 
-The mesh harness ``cld_mesh_formal`` places ``cld_mesh`` at a 3x3
-configuration with a 1x1 region at (1, 1). The eight routers form a ring
-around the region, and the inner port of each of the four routers beside it
-is an access point. The configuration is defined in the harness, so
-``cld_pkg`` is unchanged. The flit has the fields of ``cld_flit_t`` and a
-17-bit payload: the destination endpoint at the low bits, where the routers
-read it, then the flit's place in its packet, the index of its source
-endpoint and a tracking mark.
+The mesh proofs place ``cld_mesh`` at a 3x3 configuration with a 1x1 region
+at (1, 1). The eight routers form a ring around the region, and the inner
+port of each of the four routers beside it is an access point. The
+configuration is defined in ``cld_mesh_formal_pkg``, so ``cld_pkg`` is
+unchanged.
+
+The mesh properties are not proved on the mesh as a whole. They follow from
+the proofs of one router and its units, applied at every router, and from
+the links that join the routers. ``cld_mesh`` contains no logic of its own.
+Every link between two routers is a wire from the output register of the
+sending router's crossbar to the input register of the receiving router,
+and its credit, with the allocation reports, is a wire from the receiver's
+credit return register back to the sender. Both registers sit inside the
+routers and are covered by the router proofs. The link task
+(``cld_mesh_link``, below) proves that the wires join the right ports, so
+each flit and each credit and report reaches the other router exactly once,
+in the cycle it leaves, in order and unchanged. A bounded proof of the
+whole mesh with real routers (``cld_mesh``) checks the wiring and the
+composition again to depth 6.
+
+Composition
+~~~~~~~~~~~
+
+Each router proof assumes legal traffic at the router's inputs and proves
+properties of its outputs. In the mesh, the inputs of a router are the
+outputs of its neighbours, carried by the links. The table gives, for each
+assumption of the router harness (see Assumptions under One router), the
+proved property of the neighbouring router or unit that meets it. The tile
+and access-point links are driven by the network interfaces, which the mesh
+proofs replace by their own sources and sinks.
+
+.. list-table:: Router assumptions met in the mesh
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Router assumption
+     - Met by
+     - Strength
+   * - A flit is sent on an input VC only while the sender holds a credit,
+       four per VC after reset
+     - ``overflow`` of the sending router (``cld_router/credit``), the
+       link task for the flit and credit wires, and the common reset of
+       the mesh, which the link task also checks
+     - Full proof
+   * - A credit is returned only for a VC that holds a flit
+     - ``credit_spare`` of the receiving router (``cld_router/credit``)
+       and the link task
+     - Full proof
+   * - Packets on one VC are sent head to tail, one at a time
+     - ``interleave`` of the sending router (``cld_router/frame``) and the
+       link task
+     - Full proof
+   * - A packet has one to five flits
+     - The sources at the tiles and access points. ``track_bad``
+       (``cld_router/packet``) shows that a router passes every packet on
+       with its head and tail marks unchanged.
+     - As deep as ``cld_router/packet``
+   * - A report comes only while a head is unreported, at the latest with
+       the credit that empties the VC
+     - ``report_bad`` of the receiving input unit (``cld_input_unit``) and
+       the link task for the report bits
+     - Full proof
+   * - A head from a neighbour carries the lookahead route of the
+       neighbour's copy of this router's table
+     - ``wrong_route`` of the sending router (``cld_router/frame``), and
+       ``table_bad`` (``cld_route/table``), by which each neighbour copy
+       holds the value last written for that neighbour's node, so it
+       equals that router's own table when every router sees the same
+       writes. The link task shows that every router gets its own node id
+       and the configuration request of its node.
+     - Full proof
+   * - The tables stay constant while traffic flows
+     - Tables are rewritten only while the network is drained (see
+       Draining and table writes in :doc:`registers`). The mesh proofs hold
+       them constant.
+     - Not proved
+
+The argument is an induction over cycles. Every router output that another
+router reads comes from a register, so a property that first fails in some
+cycle at one router needs an input assumption of that router to have failed
+in an earlier cycle, and that assumption is a property of a neighbour that
+still held then. The credit properties, the credit returns, interleaving,
+the table-following routes and the report rule of the mesh therefore rest
+on full proofs at every router and on the link task. The ``frame`` task
+takes the unit lemmas as assumptions on the units inside the router, and
+each lemma is a full proof of its own. Delivery exactly once and flit order
+rest on the ``packet`` task and hold only as far as that task is proved
+(see Proof tasks under One router). At depth 6 that reaches no further from
+reset than the bounded mesh proof. The composition also inherits the limits
+of the router harness:
+
+- The router proof places one router, at node 25 of the default
+  configuration, with its own port straps. The corner routers of the 3x3
+  mesh have two absent ports, and every router of the ring has straps that
+  differ from node 25, so their straps are covered only by the bounded mesh
+  proof and by simulation.
+- The router harness addresses heads to three nodes, so the tables of the
+  other destinations are read only in the bounded mesh proof and in
+  simulation.
+
+Deadlock freedom is not a safety property and is not proved by these tasks.
+It rests on two model checks and on two premises that the proofs supply.
+The reference model checks that the escape and express dependency graphs of
+every table set are acyclic (``cld_model_check``). The generator of the 3x3
+tables runs that check, and the top-level testbenches run it on the tables
+they load. The Murphi model of the adaptive reuse rule
+(``dv/murphi/cld_reuse.m``, run by ``make model``, see :doc:`router_model`)
+finds no deadlock of the shipped rule on a ring of four routers with
+two-flit buffers and packets of one to three flits (the buffer depth plus
+one), while the same model deadlocks when a VC is reused as soon as the
+previous tail has left. The rule's two premises are proved. An adaptive VC
+on a router link is granted into a buffer that is not empty only after every
+head on it has been reported (``reuse_early`` of ``cld_vc_alloc`` and of
+``cld_router/frame``), and the report comes no later than the credit that
+empties the VC (``report_bad`` of ``cld_input_unit``). Both are full proofs.
+
+Link task
+~~~~~~~~~
+
+The harness ``cld_mesh_link_formal`` places ``cld_mesh`` at the 3x3
+configuration with a stand-in for ``cld_router``
+(``dv/formal_mesh/link/cld_router.sv``), whose outputs are free in every
+cycle. The proof script turns them into free inputs, and the simulation
+draws them at random after every clock edge. The tile and access-point
+inputs, the configuration requests and the per-node resets are free inputs
+of the harness. The expected neighbour of every router port and the place of
+every access point are written out in the harness, rather than taken from
+the functions of ``cld_pkg`` that ``cld_mesh`` uses. The access points are
+numbered along the region border from its north side: node 1 north, node 5
+west, node 7 south and node 3 east.
+
+.. list-table:: Link properties
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Vector
+     - Property
+   * - ``flit_wrong``
+     - Every router input carries, in the same cycle, the output of the
+       opposite port of its neighbour, the tile's or access point's
+       injection link, or nothing at the mesh edge.
+   * - ``credit_wrong``
+     - Every credit that a router receives, with its report bits, is the
+       credit that the receiver of that port returns in the same cycle, and
+       nothing at the mesh edge.
+   * - ``eject_wrong``, ``ap_wrong``
+     - The tile and access-point outputs of the mesh are the local and
+       access-point outputs of their routers, and those of the node under
+       the region are zero.
+   * - ``strap_wrong``
+     - Every router gets its node id, its present and region-facing ports,
+       its reset and its configuration request.
+   * - ``status_wrong``
+     - The configuration response, destination flags, idle flag and route
+       errors of every router reach the mesh outputs, and the node under
+       the region reports idle and nothing else.
+
+The task proves these for every reachable state by k-induction with
+``smtbmc bitwuzla``. The properties are combinational, so the induction
+closes at once. After the script's ``opt``, each check compares a net with
+itself and is folded to a constant, which is the expected outcome for
+correct wiring. The planted fault ``credit_crossed`` below shows that a
+crossed wire is found. The Verilator run ``cld_mesh_link_formal_tb`` drives
+the harness for 5,000 cycles and checks the same vectors with the concurrent
+assertions of ``cld_mesh_link_formal_sva``. It fails if fewer than 5,000
+flits cross links between routers.
+
+Bounded mesh proof
+~~~~~~~~~~~~~~~~~~
+
+The harness ``cld_mesh_formal`` places the real routers. Its flit has the
+fields of ``cld_flit_t`` and a 17-bit payload: the destination endpoint at
+the low bits, where the routers read it, then the flit's place in its
+packet, the index of its source endpoint and a tracking mark.
 
 The routing tables are the all-to-all tables that the reference model builds
 for this configuration, escape-only and adaptive. The escape ports are the
@@ -1202,7 +1263,7 @@ equals the package. The Verilator run loads the same tables over the
 configuration bus, one entry per cycle, before it sends any traffic.
 
 Assumptions
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 The harness drives the local port of every router and every access point,
 twelve sources in all, and receives at the same twelve sinks. It shapes the
@@ -1224,7 +1285,7 @@ free inputs into legal traffic:
   proof cannot find a read of a data register before its first write.
 
 Properties
-~~~~~~~~~~
+^^^^^^^^^^
 
 The checks watch every router output, including the links between routers,
 through hierarchical references into ``cld_mesh``. The credit sum
@@ -1266,6 +1327,16 @@ on one router.
    * - ``wrong_vc``
      - The marked head keeps its class, keeps the express VC if it started
        there, and stays on the escape VC once it has taken it.
+   * - ``reuse_early``
+     - On every link between routers, no adaptive head arrives while the
+       head before it on the same VC is unreported, unless its report comes
+       in that cycle. A report in the cycle of a new head belongs to the
+       head before it.
+   * - ``report_stray``, ``report_late``
+     - A report arrives only on a link between routers and only while a
+       head on that class's adaptive VC is unreported, and an unreported
+       head is reported no later than the credit that empties its VC after
+       its tail.
    * - ``misdelivered``
      - Every flit leaves at the endpoint its head names.
    * - ``mark_lost``, ``mark_extra``
@@ -1279,7 +1350,7 @@ on one router.
        open and a marked packet has left whole.
 
 Results
-~~~~~~~
+^^^^^^^
 
 .. list-table:: Mesh proof
    :header-rows: 1
@@ -1292,14 +1363,45 @@ Results
      - ``bmc``, depth 6, ``abc bmc3``
      - All properties hold for 6 steps from reset, with either table set
 
-With allocation reports and adaptive VC reuse in the routers, the sinks
-sending no reports and the patience at its reset value (eight in that run, sixteen now), the proof
-and the harness simulation pass. In one run of the mesh folder alone
-(``FORMAL_FOLDERS=dv/formal_mesh``, ``FORMAL_JOBS=1``) on a machine loaded to
-about twice its cores, the proof took 663 s of processor time (734 s wall)
-and the simulation 203 s. In the run before, with the credit not yet folded
-into the registered grantable flag, they took 588 s and 170 s. The reports between routers come from the routers
-themselves, so the mesh proof needs no new assumption for them.
+With the report checks in the harness, the proof, the link task and both
+harness simulations pass. In one run of the mesh folder alone
+(``FORMAL_FOLDERS=dv/formal_mesh BUILD_ROOT=build FORMAL_JOBS=1
+dv/formal/run.sh``) on a machine loaded to about twice its cores, which took
+1,267 s, the results were these.
+
+.. list-table:: Mesh folder run
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Task or simulation
+     - Engine and mode
+     - Wall
+     - Processor
+   * - ``formal_mesh/cld_mesh``
+     - ``abc bmc3``, depth 6
+     - 775 s
+     - 549 s
+   * - ``formal_mesh/cld_mesh_link``
+     - ``smtbmc bitwuzla``, k-induction
+     - 4 s
+     - 2 s
+   * - ``formal_mesh/sim/cld_mesh_formal_tb``
+     - Verilator, router library
+     - 425 s
+     - 161 s
+   * - ``formal_mesh/sim/cld_mesh_link_formal_tb``
+     - Verilator
+     - 63 s
+     - 20 s
+
+The proof ran on the tables with one escape route shared by both classes.
+The simulations were built after the tables had been regenerated with an
+escape route per class, and passed on those. The proof was then run again
+alone on those tables and passed in 600 s, 586 s of processor time. In the
+free run of the simulation, 9,415 allocation reports crossed links between
+routers, all in the half with adaptive tables. The run fails with fewer
+than 1,000. Before the report checks, the proof took 663 s of processor
+time in a run under similar load.
 
 The proof script reads the sources, presets the tables, starts the
 unreset registers at zero and runs one ``opt`` loop. ``read_slang`` already
@@ -1430,11 +1532,23 @@ itself takes 13 MB, and the shell
 configuration or the flit type differs from the library build. The proof
 reads the router sources directly and is not affected.
 
-Not covered
-~~~~~~~~~~~
+Not covered by the mesh proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- The mesh properties that rest on ``cld_router/packet`` (delivery exactly
+  once, order, interleaving and the routes) hold only as far as that task
+  is proved, and only for routers with the straps of the router harness and
+  heads for its three destinations. Elsewhere they rest on the bounded mesh
+  proof, which reaches the first hop, and on simulation.
 - Routes beyond the first hop, the delivery bound and a crossing under
-  contention are not proved, as described above.
+  contention are not proved by the bounded mesh proof, as described above.
+- Deadlock freedom is not proved. It rests on the model checks named under
+  Composition.
+- The report checks of the bounded mesh proof (``reuse_early``,
+  ``report_stray``, ``report_late``) are not reached within depth 6 by a
+  grant made too early, as the planted fault ``report_ignored`` shows. The
+  rule rests on the unit lemmas and the ``frame`` task, and in the mesh on
+  the Verilator run.
 - The credit sum is not checked by the Verilator run of the mesh harness,
   only by the proof.
 - ``wrong_vc`` is checked for the marked packet only, because the harness
@@ -1444,6 +1558,253 @@ Not covered
 - A reduced ``cld_ni_axi_init`` is not placed in the mesh harness. The mesh
   alone stops at depth 6, and the reorder buffer reads alone at depth 8 to 11, so the
   two together would prove nothing about end-to-end ordering.
+
+Planted faults
+--------------
+
+Each proof is shown to be able to fail by deliberate test bugs. A planted
+fault is a one-line patch that a script applies to a copy of ``rtl`` and
+``dv`` under the build folder, never to the design, before it runs the proof
+in that copy. You run the scripts by hand, and they are not part of ``make
+formal``.
+
+.. list-table:: Fault scripts
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Script
+     - Proofs and options
+   * - ``dv/formal/faults/run.sh``
+     - The router tasks and the unit lemmas, by the list in the script.
+       ``FAULTS`` keeps the named faults, ``FAULT_FOLDER`` the proofs of one
+       folder and ``FAULT_TASKS`` the named tasks (``-`` for a file without
+       tasks).
+   * - ``dv/formal_mesh/run_faults.sh <folder> [patch]``
+     - The rows of ``<folder>/faults/faults.txt``, for the mesh and interface
+       folders. A patch named without a folder comes from that folder's
+       ``faults`` folder.
+
+A fault counts as caught only when a proof run from reset ends with a failed
+assertion. An induction that does not close is undecided, because its
+counterexample need not be reachable, so ``dv/formal/faults/run.sh`` then
+runs the same task again as a bounded proof with ``abc bmc3`` to depth 8
+(``FAULT_DEPTH``), and only a FAIL there is a catch. A time-out, an error
+without a failed assertion and an undecided result are misses. Some tasks are
+run against a fault whose faulty part they do not check, for the record.
+They are marked ``~`` in the script's list, and a pass there is reported as
+expected rather than as a miss. Both scripts turn off the trace of a failure
+in the copy (``vcd off``), because the trace replay of the mesh took more
+than 6 GB in ``yosys-smtbmc``. The step and assertion are read from the
+solver output and the model.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Patch
+     - Fault
+   * - ``dv/formal/faults/credit_not_decremented``
+     - ``cld_vc_alloc`` keeps the credit count when a flit is sent.
+   * - ``dv/formal/faults/lost_flit``
+     - ``cld_sw_alloc_xbar`` pops a flit that won its input but lost the
+       output port.
+   * - ``dv/formal/faults/wrong_escape_port``
+     - ``cld_route`` gives a head from the tile or a region the escape port
+       of the other class.
+   * - ``dv/formal/faults/report_ignored``
+     - ``cld_vc_alloc`` does not mark a head sent on an adaptive VC as
+       unreported, so the VC can be granted again into a buffer that is not
+       empty while the report is outstanding.
+   * - ``dv/formal/faults/switch_port_stale``
+     - ``cld_router`` gives the switch allocator the output port of a VC's
+       previous packet for a head that is still waiting for its VC, so a
+       head granted one port can cross to another.
+   * - ``dv/formal_units/faults/flit_lost``
+     - ``cld_input_unit`` lowers the level of a VC on a read even when a
+       flit arrives in the same cycle, so the arriving flit is lost.
+   * - ``dv/formal_mesh/faults/body_lost``
+     - The crossbar output register drops body flits between head and tail.
+   * - ``dv/formal_mesh/faults/escape_turned``
+     - A request head from the tile or a region takes the escape port
+       opposite to the one its table entry gives.
+   * - ``dv/formal_mesh/faults/credit_crossed``
+     - ``cld_mesh`` connects the credit input of each router port to the
+       credit output of the same port of its neighbour instead of the
+       opposite one.
+
+Each of the first four faults is run against the unit lemma of its unit,
+the three router tasks and the bounded mesh proof. The fault
+``switch_port_stale`` lies in the glue of ``cld_router`` between the units,
+where no unit lemma looks, and is run against the router tasks. The unit
+lemmas and the router tasks ``credit`` and ``frame`` are inductions, so a
+caught row of theirs is an undecided induction followed by the bounded run
+that decides it. The router runs took ``FAULT_DEPTH=6``, the depth of the
+``packet`` task, and ``TASK_TIMEOUT=900``. A step is counted from 0, the
+reset step, and is the first step that the solver found failing. Where
+several assertions fail in that step, the table names the one the solver
+reported. The wall times are those the scripts print, on a machine loaded
+to about twice its cores by layout, synthesis and other proof runs.
+
+.. list-table:: Planted fault results
+   :header-rows: 1
+   :widths: 22 22 40 16
+
+   * - Patch
+     - Proof
+     - Result
+     - Wall time
+   * - ``credit_not_decremented``
+     - ``cld_vc_alloc``
+     - Caught. Induction undecided, bounded run fails in step 3 on
+       ``credit_bad``.
+     - 23 s and 152 s
+   * - ``credit_not_decremented``
+     - ``cld_router/credit``
+     - Caught. Induction undecided, bounded run fails in step 4 on
+       ``output_count_bad``.
+     - 134 s and 170 s
+   * - ``credit_not_decremented``
+     - ``cld_router/packet`` (``~``)
+     - Passes, as expected, because the task assumes the credit
+       invariants that the fault breaks.
+     - 162 s
+   * - ``credit_not_decremented``
+     - ``cld_router/frame`` (``~``)
+     - Not run. Each ``frame`` run takes about ten minutes, and these
+       were left for last as the fault breaks a lemma that the
+       task assumes.
+     - -
+   * - ``credit_not_decremented``
+     - ``cld_mesh``
+     - Caught in step 4 by ``credit_sum``.
+     - 926 s
+   * - ``lost_flit``
+     - ``cld_sw_alloc_xbar``
+     - Caught. Induction undecided, bounded run fails in step 1 on
+       ``output_twice``.
+     - 19 s and 27 s
+   * - ``lost_flit``
+     - ``cld_router/credit`` (``~``)
+     - Passes, as expected. The lost flit is popped and credited upstream
+       but never charged downstream, so every credit invariant
+       still holds.
+     - 208 s
+   * - ``lost_flit``
+     - ``cld_router/packet``
+     - Caught in step 4 by ``dropped``.
+     - 95 s
+   * - ``lost_flit``
+     - ``cld_router/frame`` (``~``)
+     - Not run. Each ``frame`` run takes about ten minutes, and these
+       were left for last as the fault breaks a lemma that the
+       task assumes.
+     - -
+   * - ``lost_flit``
+     - ``cld_mesh``
+     - Not run. The mesh runs of the other faults took 11 to 15 minutes
+       each, and this one did not fit before the end of the
+       release work.
+     - -
+   * - ``wrong_escape_port``
+     - ``cld_route/arrival``
+     - Caught. Induction undecided, bounded run fails in step 2 on
+       ``in_route_bad``.
+     - 14 s and 14 s
+   * - ``wrong_escape_port``
+     - ``cld_router/credit`` (``~``)
+     - Passes, as expected. Run on the router harness before the unit
+       lemmas were taken in it, with the same ``credit`` task.
+     - 153 s
+   * - ``wrong_escape_port``
+     - ``cld_router/packet`` (``~``)
+     - Caught in step 4 by ``track_bad``, although the row is marked as
+       outside the task. Which part of ``track_bad`` failed was
+       not looked into.
+     - 99 s
+   * - ``wrong_escape_port``
+     - ``cld_router/frame`` (``~``)
+     - Not run. Each ``frame`` run takes about ten minutes, and these
+       were left for last as the fault breaks a lemma that the
+       task assumes.
+     - -
+   * - ``wrong_escape_port``
+     - ``cld_mesh``
+     - Not run.
+     - -
+   * - ``report_ignored``
+     - ``cld_vc_alloc``
+     - Caught. Induction undecided, bounded run fails in step 2 on
+       ``reuse_early``.
+     - 30 s and 137 s
+   * - ``report_ignored``
+     - ``cld_router/credit`` (``~``)
+     - Passes, as expected. Run as the row above.
+     - 176 s
+   * - ``report_ignored``
+     - ``cld_router/packet`` (``~``)
+     - Passes, as expected. The reuse check moved to ``frame``.
+     - 158 s
+   * - ``report_ignored``
+     - ``cld_router/frame`` (``~``)
+     - Not run. Each ``frame`` run takes about ten minutes, and these
+       were left for last as the fault breaks a lemma that the
+       task assumes.
+     - -
+   * - ``report_ignored``
+     - ``cld_mesh``
+     - Missed. The proof passes to depth 6, because no second adaptive
+       head on one link VC is granted within six steps, so
+       ``reuse_early`` is not reached.
+     - 687 s
+   * - ``switch_port_stale``
+     - ``cld_router/frame``
+     - Caught. Induction undecided, bounded run fails in step 2 on
+       ``va_env_bad``, the check that the VC allocator is sent
+       flits only on output VCs that are held or granted.
+     - 509 s and 595 s
+   * - ``switch_port_stale``
+     - ``cld_router/packet`` (``~``)
+     - Not run.
+     - -
+   * - ``switch_port_stale``
+     - ``cld_router/credit`` (``~``)
+     - Not run.
+     - -
+   * - ``flit_lost``
+     - ``cld_input_unit``
+     - Caught. Induction undecided, bounded run fails in step 4 on
+       ``front_bad``.
+     - 4 s and 8 s
+   * - ``credit_crossed``
+     - ``cld_mesh_link``
+     - Caught in step 0 by ``credit_wrong``.
+     - 4 s
+   * - ``body_lost``
+     - ``cld_mesh``
+     - Not run on this harness. Before adaptive VC reuse it was caught in
+       step 5 by ``credit_sum``.
+     - -
+   * - ``escape_turned``
+     - ``cld_mesh``
+     - Not run on this harness. Before adaptive VC reuse it was caught in
+       step 5 by ``wrong_port``.
+     - -
+
+The ``~`` rows show how the work is split between the proofs. The ``frame``
+task assumes the unit lemmas on the units inside the router, so a fault that
+breaks a unit lemma is outside it and is found by that lemma, in full.
+The ``packet`` task assumes the credit invariants and checks delivery and
+order, and ``credit`` checks no framing, routing or reports. A fault in the
+glue between the units breaks the environment that a unit lemma assumes,
+and ``frame`` asserts those environments, which is how it found
+``switch_port_stale``. The bounded mesh proof assumes nothing about the
+routers, so it meets every router fault that shows within its depth.
+
+The router and unit rows were run with ``FAULTS=<name>
+dv/formal/faults/run.sh`` on the router harness with the unit lemmas
+assumed and the ``frame`` task. The mesh rows were run with
+``dv/formal_mesh/run_faults.sh dv/formal_mesh <patch>`` on the harness with
+the report checks and the tables with an escape route per class.
 
 Interface ordering proofs
 -------------------------
@@ -1818,19 +2179,13 @@ are not part of ``make formal``.
 
 When a proof of these harnesses fails, the solver reports the failed
 assertion and its step, but the trace is not written. On the interface
-harnesses ``yosys-witness`` fails to convert it. On the mesh harness
-SymbiYosys replays it with ``yosys-smtbmc``, whose ``yices`` process grew to
-6.5 GB within seven minutes, so the replay was stopped by hand. Either way
-SymbiYosys ends with ERROR rather than FAIL. Either status fails ``make
-formal``, and the script counts a reported failed assertion as caught. It
-names the assertion by its source line.
+harnesses ``yosys-witness`` fails to convert it, and SymbiYosys then ends
+with ERROR rather than FAIL. Either status fails ``make formal``, and the
+script counts a reported failed assertion as caught. It names the assertion
+by its source line. The mesh rows of this script are listed under Planted
+faults.
 
-The mesh rows come from runs with the proof script and harness before
-adaptive VC reuse, after ``credit_kept.patch`` was moved to the delayed
-credit charge of ``cld_vc_alloc``, where the counter is now decremented.
-With reuse the same fault sits in the next-state credit count, where the
-patch now places it, and the mesh rows have not been run again. The interface rows
-come from runs of every interface patch against every proof task of its
+The rows below come from runs of every interface patch against every proof task of its
 unit on the current harnesses, as ``dv/formal_iface/faults/faults.txt``
 lists them. The runner therefore ends with four misses, each by a task that
 does not check the faulty part, as the table says. An interface step is the
@@ -1844,20 +2199,6 @@ step whose state breaks the check. The induction tasks ``window`` and
    * - Patch
      - Bug
      - Result
-   * - ``credit_kept.patch``
-     - The VC allocator does not decrement a credit when a flit leaves.
-     - Caught in step 4 by ``credit_sum``, two steps after the first flit
-       is switched. ``overflow`` would see it only when a fifth flit meets
-       a full receiver, in about step 8.
-   * - ``body_lost.patch``
-     - The crossbar output drops body flits between head and tail.
-     - Caught in step 5 by ``credit_sum``. The dropped flit was charged
-       but never reaches the output register. ``misorder`` would see the
-       gap only in step 6, past the depth.
-   * - ``escape_turned.patch``
-     - A request head from a local or access-point port takes the escape
-       port opposite to its table entry.
-     - Caught in step 5 by ``wrong_port``
    * - ``slot_dropped.patch``
      - A read reservation does not mark its slot busy.
      - Caught in step 2 by ``slot_reused`` in ``read`` and ``read_ids``.
