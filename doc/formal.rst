@@ -1587,8 +1587,8 @@ formal``.
 A fault counts as caught only when a proof run from reset ends with a failed
 assertion. An induction that does not close is undecided, because its
 counterexample need not be reachable, so ``dv/formal/faults/run.sh`` then
-runs the same task again as a bounded proof with ``abc bmc3`` to depth 8
-(``FAULT_DEPTH``), and only a FAIL there is a catch. A time-out, an error
+runs the same task again as a bounded proof with ``abc bmc3`` to the depth
+``FAULT_DEPTH`` (8 by default), and only a FAIL there is a catch. A time-out, an error
 without a failed assertion and an undecided result are misses. Some tasks are
 run against a fault whose faulty part they do not check, for the record.
 They are marked ``~`` in the script's list, and a pass there is reported as
@@ -1764,8 +1764,9 @@ to about twice its cores by layout, synthesis and other proof runs.
      - 509 s and 595 s
    * - ``switch_port_stale``
      - ``cld_router/packet`` (``~``)
-     - Not run.
-     - -
+     - Caught in step 5 by ``track_bad``, although the row is marked as
+       outside the task.
+     - 99 s
    * - ``switch_port_stale``
      - ``cld_router/credit`` (``~``)
      - Not run.
@@ -1792,12 +1793,14 @@ to about twice its cores by layout, synthesis and other proof runs.
 
 The ``~`` rows show how the work is split between the proofs. The ``frame``
 task assumes the unit lemmas on the units inside the router, so a fault that
-breaks a unit lemma is outside it and is found by that lemma, in full.
+breaks a unit lemma is outside it and is found by the task of that lemma.
 The ``packet`` task assumes the credit invariants and checks delivery and
 order, and ``credit`` checks no framing, routing or reports. A fault in the
 glue between the units breaks the environment that a unit lemma assumes,
 and ``frame`` asserts those environments, which is how it found
-``switch_port_stale``. The bounded mesh proof assumes nothing about the
+``switch_port_stale``. The ``packet`` task also found ``wrong_escape_port``
+and ``switch_port_stale``, through ``track_bad``, although those rows are
+marked as outside it. The bounded mesh proof assumes nothing about the
 routers, so it meets every router fault that shows within its depth.
 
 The router and unit rows were run with ``FAULTS=<name>
