@@ -1729,8 +1729,10 @@ to about twice its cores by layout, synthesis and other proof runs.
      - -
    * - ``wrong_escape_port``
      - ``cld_mesh``
-     - Not run.
-     - -
+     - Caught in step 5 by ``wrong_port``. With tables whose two escape
+       ports are the same for every entry the fault would not
+       show.
+     - 498 s
    * - ``report_ignored``
      - ``cld_vc_alloc``
      - Caught. Induction undecided, bounded run fails in step 2 on
