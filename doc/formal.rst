@@ -1771,8 +1771,11 @@ to about twice its cores by layout, synthesis and other proof runs.
      - 99 s
    * - ``switch_port_stale``
      - ``cld_router/credit`` (``~``)
-     - Not run.
-     - -
+     - Not caught. The induction is undecided and the bounded run passes
+       to depth 6, which the script reports as a pass of a task
+       marked outside the fault. The faulty design has no full
+       credit proof.
+     - 115 s and 159 s
    * - ``flit_lost``
      - ``cld_input_unit``
      - Caught. Induction undecided, bounded run fails in step 4 on
