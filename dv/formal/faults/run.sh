@@ -145,7 +145,7 @@ for row in "${faults[@]}"; do
     if [ "$status" = FAIL ]; then
       caught=$((caught + 1))
       echo "[caught] $fault $task: $detail, $(failure_of "$log" "$work")"
-    elif [ "$outside" -eq 1 ] && [ "$status" = PASS ]; then
+    elif [ "$outside" -eq 1 ] && [ "$status" = PASS ] && [ "$log" != "$copy/bounded_$task.log" ]; then
       outside_passed=$((outside_passed + 1))
       echo "[passes] $fault $task, which does not check the faulty part ($detail)"
     else
