@@ -1772,9 +1772,9 @@ to about twice its cores by layout, synthesis and other proof runs.
    * - ``switch_port_stale``
      - ``cld_router/credit`` (``~``)
      - Not caught. The induction is undecided and the bounded run passes
-       to depth 6, which the script reports as a pass of a task
-       marked outside the fault. The faulty design has no full
-       credit proof.
+       to depth 6, so the faulty design has no full credit proof
+       either way. The script now reports such a row as not
+       caught.
      - 115 s and 159 s
    * - ``flit_lost``
      - ``cld_input_unit``
