@@ -467,8 +467,10 @@ Not covered by the unit lemmas
 - The schedule stamp of heads from the tile or a region is not checked.
 - The report link rule that the VC allocator harness and the router harness
   assume is proved for the sending input unit on its own (``report_bad`` of
-  ``cld_input_unit``), not across a link between two routers. The mesh
-  proof covers such links to depth 6 only.
+  ``cld_input_unit``). Across a link between two routers it follows from
+  that lemma and the link task ``cld_mesh_link``, which proves that every
+  credit and its report bits reach the other router unchanged in the same
+  cycle (see Composition under 3x3 mesh).
 - The table lemma follows writes. Table reads over the configuration bus
   are not checked.
 

@@ -170,11 +170,24 @@ Features not yet built
   induction step in four attempts and is not part of ``make formal``.
   Interleaving, table-following routes and report order have a full proof by
   k-induction with the unit lemmas assumed (task ``frame``).
-- The 3x3 mesh proof is bounded at depth 6, which reaches the first hop. The
+- The 3x3 mesh properties are the composition of the router proofs at every
+  router and the link proof (``cld_mesh_link``, full). Delivery exactly once
+  and flit order rest on the bounded ``cld_router/packet`` task, and every
+  router property is proved only at the straps of node 25 and for heads to
+  three destinations, so the corner and ring positions of the 3x3 mesh rest
+  on the bounded mesh proof (depth 6, first hop) and on simulation. The
   crossing around the region under contention and the delivery bound are
-  checked only in the Verilator run of the same harness. Depth 8 of the free
-  task, and depth 30 of a delivery setting even with two sources, did not
-  finish, because each step costs four to thirty times the one before it.
+  checked only in the Verilator run. Deadlock freedom is not proved. It rests
+  on the model's acyclicity check of the escape and express graphs and on the
+  Murphi model of the reuse rule (``make model``).
+- The planted fault ``report_ignored`` (an adaptive VC granted again while a
+  report is outstanding) passes the bounded 3x3 mesh proof at depth 6,
+  because no second adaptive head on one link VC is granted within six
+  steps. It is caught by the ``cld_vc_alloc`` lemma only, which the
+  ``frame`` router task assumes.
+- The planted fault ``lost_flit`` against the 3x3 mesh proof and the four
+  unit faults against the ``frame`` router task were not run (each mesh run
+  takes 11 to 15 minutes, each ``frame`` run about ten).
 - The router unit lemmas (``dv/formal_units``) are used as assumptions in the
   router proof (task ``frame``) but not in the mesh proof, which stays bounded at
   depth 6.
