@@ -277,7 +277,10 @@ send every head by a port its table allows, and never to send an adaptive
 head on a VC whose head before it is still unreported. Exactly-once delivery of a tracked
 packet, flit order and the arbitration bound are proved bounded at six steps
 from reset on that router, and the router properties, with a credit sum on
-every router output VC, across a 3x3 mesh with a 1x1 region at depth 6. Per-ID write response order, reserved entries and no loss or
+every router output VC, across a 3x3 mesh with a 1x1 region at depth 6. A
+link task proves in full that the mesh carries every flit, credit and report
+unchanged to the neighbour's port in the same cycle, so the mesh properties
+follow from the router proofs at each router. Per-ID write response order, reserved entries and no loss or
 duplication are proved by induction on the reorder buffer at four write
 entries. The same read properties are proved bounded at eight slots, to
 depth 11 for one ID, which reaches two chunks of one ID answering in reverse
