@@ -279,8 +279,10 @@ packet, flit order and the arbitration bound are proved bounded at six steps
 from reset on that router, and the router properties, with a credit sum on
 every router output VC, across a 3x3 mesh with a 1x1 region at depth 6. A
 link task proves in full that the mesh carries every flit, credit and report
-unchanged to the neighbour's port in the same cycle, so the mesh properties
-follow from the router proofs at each router. Per-ID write response order, reserved entries and no loss or
+unchanged to the neighbour's port in the same cycle. The mesh properties are
+stated as the composition of the router proofs and the link proof, whose
+limits (one router's straps, three destinations, bounded delivery) are listed
+in `doc/known_issues.rst`. Per-ID write response order, reserved entries and no loss or
 duplication are proved by induction on the reorder buffer at four write
 entries. The same read properties are proved bounded at eight slots, to
 depth 11 for one ID, which reaches two chunks of one ID answering in reverse
