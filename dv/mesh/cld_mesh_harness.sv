@@ -21,6 +21,7 @@ module cld_mesh_harness
   bit enabled;
   string test_name;
   string tables;
+  string escape_routes;
   string graph;
   int seed;
   int packet_limit;
@@ -182,6 +183,7 @@ module cld_mesh_harness
     enabled = selected == NAME;
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero_load";
     if (!$value$plusargs("tables=%s", tables)) tables = "adaptive";
+    if (!$value$plusargs("escape_routes=%s", escape_routes)) escape_routes = "split";
     if (!$value$plusargs("graph=%s", graph)) graph = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("packets=%d", packet_limit)) packet_limit = 2000;
@@ -233,7 +235,7 @@ module cld_mesh_harness
     packet.cls = cls;
     packet.kind = kind;
     packet.length = length;
-    packet.hops = cld_model_route_length(packet.src_node, packet.dst_node);
+    packet.hops = cld_model_route_length(packet.src_node, packet.dst_node, cls);
     packet.create_cycle = cycle;
     packet.inject_cycle = -1;
     packet.eject_cycle = -1;
@@ -789,12 +791,13 @@ module cld_mesh_harness
     end
   endtask
 
-  // Routers that a packet of this kind can reach on its way to a node. An
-  // adaptive head in an empty network always finds a port of a non-empty
-  // mask, so it leaves the mask only where the mask is empty, and from then
-  // on it follows escape ports. Escape and express packets follow escape
-  // ports only.
-  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node, int kind);
+  // Routers that a packet of this class and kind can reach on its way to a
+  // node. An adaptive head in an empty network always finds a port of a
+  // non-empty mask, so it leaves the mask only where the mask is empty, and
+  // from then on it follows the escape ports of its class. Escape and express
+  // packets follow those escape ports only.
+  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node, int cls,
+                                                        int kind);
     logic [MaxNodes-1:0] reached = '0;
     int frontier[$];
     bit on_escape[$];
@@ -810,7 +813,7 @@ module cld_mesh_harness
       if (!escape) ports = cld_model_adaptive_mask(node, dst_node);
       if (ports == 0) begin
         escape = 1'b1;
-        escape_port = cld_model_escape_port(node, dst_node);
+        escape_port = cld_model_escape_port(node, dst_node, cls);
         if (escape_port >= 0 && escape_port < NumDirs) ports = 1 << escape_port;
       end
       for (int dir = 0; dir < NumDirs; dir++) begin
@@ -827,7 +830,16 @@ module cld_mesh_harness
   // Single-flit routes waiting for send_routes
   int route_src [$];
   int route_dst [$];
+  int route_cls [$];
   int route_kind[$];
+
+  // Queue one single-flit route
+  function automatic void add_route(int src, int dst, int cls, int kind);
+    route_src.push_back(src);
+    route_dst.push_back(dst);
+    route_cls.push_back(cls);
+    route_kind.push_back(kind);
+  endfunction
 
   // Send the listed routes at zero load. A route starts, in list order, once
   // none of the routers it can reach is in use by another route. Its routers
@@ -854,7 +866,7 @@ module cld_mesh_harness
     foreach (route_src[i]) begin
       int src_node = endpoint_node[route_src[i]];
       int dst_node = endpoint_node[route_dst[i]];
-      routers.push_back(route_routers(src_node, dst_node, route_kind[i]));
+      routers.push_back(route_routers(src_node, dst_node, route_cls[i], route_kind[i]));
       waiting.push_back(i);
     end
 
@@ -893,8 +905,7 @@ module cld_mesh_harness
           if ((routers[r] & busy) == '0) begin
             cld_packet packet;
             busy |= routers[r];
-            packet = new_packet(route_src[r], route_dst[r], is_tile(route_src[r]) ? 0 : 1,
-                                route_kind[r], 1);
+            packet = new_packet(route_src[r], route_dst[r], route_cls[r], route_kind[r], 1);
             flight.push_back(packet);
             flight_route.push_back(r);
             flight_start.push_back(step);
@@ -917,6 +928,7 @@ module cld_mesh_harness
     end
     route_src.delete();
     route_dst.delete();
+    route_cls.delete();
     route_kind.delete();
     $display("%s: %0d routes sent in %0d cycles", test_name, sent, step);
   endtask
@@ -925,14 +937,15 @@ module cld_mesh_harness
     int kind = tables == "escape" ? KindEscape : KindAdaptive;
     if (test_name == "zero_load_express") kind = KindExpress;
 
-    // Walk the endpoint pairs in one loop, which Verilator does not unroll
+    // Walk the endpoint pairs in one loop, which Verilator does not unroll. A
+    // tile pair runs in both classes, because each class has its own escape
+    // routes.
     for (int pair = 0; pair < Endpoints * Endpoints; pair++) begin
       int src = pair / Endpoints;
       int dst = pair % Endpoints;
       if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
-      route_src.push_back(src);
-      route_dst.push_back(dst);
-      route_kind.push_back(kind);
+      add_route(src, dst, is_tile(src) ? 0 : 1, kind);
+      if (is_tile(src) && is_tile(dst)) add_route(src, dst, 1, kind);
     end
     send_routes();
     $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, packets.size(),
@@ -965,12 +978,8 @@ module cld_mesh_harness
       end
       if (!crosses) continue;
       found++;
-      route_src.push_back(src);
-      route_dst.push_back(dst);
-      route_kind.push_back(KindAdaptive);
-      route_src.push_back(src);
-      route_dst.push_back(dst);
-      route_kind.push_back(KindEscape);
+      add_route(src, dst, is_tile(src) ? 0 : 1, KindAdaptive);
+      add_route(src, dst, is_tile(src) ? 0 : 1, KindEscape);
     end
     send_routes();
     if (found == 0) fail("no route in this configuration crosses a region");
@@ -994,7 +1003,7 @@ module cld_mesh_harness
         if (next_node < 0 || feeder < 0 || !node_live(CFG, next_node) || !node_live(CFG, feeder))
           continue;
         for (int d = 0; d < Nodes && corner < 0; d++) begin
-          int escape_port = cld_model_escape_port(c, d);
+          int escape_port = cld_model_escape_port(c, d, 0);
           if (!node_live(CFG, d) || d == c || cld_model_adaptive_mask(c, d) != 1 << p) continue;
           if (escape_port == p || escape_port >= NumDirs) continue;
           corner = c;
@@ -1689,6 +1698,10 @@ module cld_mesh_harness
     if (graph == "") status = cld_model_graph_all_to_all();
     else status = cld_model_graph_load(graph);
     if (status <= 0) fail($sformatf("communication graph %s gave no flows", graph));
+    if (escape_routes != "split" && escape_routes != "shared") begin
+      fail($sformatf("unknown escape routes %s", escape_routes));
+    end
+    cld_model_split_classes(escape_routes == "split" ? 1 : 0);
     status = cld_model_build(tables == "escape" ? 0 : 1);
     if (status != 0) fail($sformatf("model found %0d faults in its tables", status));
     cld_model_report();
@@ -1714,7 +1727,8 @@ module cld_mesh_harness
     for (int n = 0; n < Nodes; n++) begin
       if (!node_live(CFG, n)) continue;
       for (int d = 0; d < Nodes; d++) begin
-        u_monitor.set_route(n, d, route_mask(n, d), cld_model_escape_port(n, d));
+        u_monitor.set_route(n, d, route_mask(n, d), cld_model_escape_port(n, d, 0),
+                            cld_model_escape_port(n, d, 1));
       end
     end
 

@@ -42,7 +42,7 @@ module cld_mesh_monitor
 
   // Routes from the model, set by the harness
   logic [NumDirs-1:0] route_mask[Nodes][Nodes];
-  int route_escape[Nodes][Nodes];
+  int route_escape[NumClasses][Nodes][Nodes];
 
   // Packets in the mesh, by identifier
   cld_packet_track tracks[int];
@@ -143,9 +143,11 @@ module cld_mesh_monitor
     return at >= window_start && at < window_end;
   endfunction
 
-  function automatic void set_route(int node, int dest, int mask, int escape);
-    route_mask[node][dest]   = NumDirs'(mask);
-    route_escape[node][dest] = escape;
+  function automatic void set_route(int node, int dest, int mask, int request_escape,
+                                    int response_escape);
+    route_mask[node][dest]      = NumDirs'(mask);
+    route_escape[0][node][dest] = request_escape;
+    route_escape[1][node][dest] = response_escape;
   endfunction
 
   // Clear the state of the links, with every credit at home
@@ -423,7 +425,7 @@ module cld_mesh_monitor
       considered = '0;
       considered[track.dst_port] = 1'b1;
     end else begin
-      escape = route_escape[node][track.dst_node];
+      escape = route_escape[track.cls][node][track.dst_node];
       considered = NumPorts'(route_mask[node][track.dst_node]);
     end
 
@@ -576,7 +578,7 @@ module cld_mesh_monitor
                  )
                  ));
       end
-    end else if (port != route_escape[node][track.dst_node]) begin
+    end else if (port != route_escape[track.cls][node][track.dst_node]) begin
       complain($sformatf(
                "packet %0d left router %s on port %s off its escape route",
                id,
@@ -657,7 +659,8 @@ module cld_mesh_monitor
       if (!front.head || !tracks.exists(front.id)) continue;
       if (front.arrive + 3 > granted || front_since[node][p][vc] + 3 > granted) continue;
       track = tracks[front.id];
-      wanted = node == track.dst_node ? track.dst_port : route_escape[node][track.dst_node];
+      wanted = node == track.dst_node ? track.dst_port :
+          route_escape[track.cls][node][track.dst_node];
       if (wanted != port) continue;
       if (!escape_passed.exists(front.id)) escape_passed[front.id] = 0;
       escape_passed[front.id]++;

@@ -95,23 +95,27 @@ int cld_model_flow_destination(int index);
 int cld_model_flow_class(int index);
 
 /* Table builder and checks */
+void cld_model_split_classes(int split);
 int cld_model_build(int adaptive);
 int cld_model_check(void);
 int cld_model_table_entry(int router, int dest);
 int cld_model_entry_valid(int router, int dest, int cls);
-int cld_model_escape_port(int router, int dest);
+int cld_model_escape_port(int router, int dest, int cls);
 int cld_model_adaptive_mask(int router, int dest);
 int cld_model_escape_root(void);
 int cld_model_mask_ports_dropped(void);
 
-/* Routes on escape only */
-int cld_model_route_length(int src_node, int dst_node);
-int cld_model_route_node(int src_node, int dst_node, int hop);
-int cld_model_hops(int src_node, int src_port, int dst_node, int dst_port);
+/* Routes on the escape channels of one class */
+int cld_model_route_length(int src_node, int dst_node, int cls);
+int cld_model_route_node(int src_node, int dst_node, int hop, int cls);
+int cld_model_hops(int src_node, int src_port, int dst_node, int dst_port, int cls);
 
 /* Figures of merit */
 double cld_model_adaptiveness(void);
 double cld_model_link_load(int node, int dir);
+double cld_model_class_link_load(int cls, int node, int dir);
+double cld_model_class_max_link_load(int cls);
+double cld_model_shared_max_link_load(void);
 double cld_model_max_link_load(void);
 double cld_model_escape_saturation(void);
 double cld_model_predicted_load(int rule, int node, int dir);

@@ -62,6 +62,7 @@ import "DPI-C" function int cld_model_flow_destination(input int index);
 import "DPI-C" function int cld_model_flow_class(input int index);
 
 // Tables
+import "DPI-C" function void cld_model_split_classes(input int split);
 import "DPI-C" function int cld_model_build(input int adaptive);
 import "DPI-C" function int cld_model_check();
 import "DPI-C" function int cld_model_table_entry(
@@ -75,7 +76,8 @@ import "DPI-C" function int cld_model_entry_valid(
 );
 import "DPI-C" function int cld_model_escape_port(
   input int router,
-  input int dest
+  input int dest,
+  input int cls
 );
 import "DPI-C" function int cld_model_adaptive_mask(
   input int router,
@@ -85,24 +87,34 @@ import "DPI-C" function int cld_model_adaptive_mask(
 // Routes and figures of merit
 import "DPI-C" function int cld_model_route_length(
   input int src_node,
-  input int dst_node
+  input int dst_node,
+  input int cls
 );
 import "DPI-C" function int cld_model_route_node(
   input int src_node,
   input int dst_node,
-  input int hop
+  input int hop,
+  input int cls
 );
 import "DPI-C" function int cld_model_hops(
   input int src_node,
   input int src_port,
   input int dst_node,
-  input int dst_port
+  input int dst_port,
+  input int cls
 );
 import "DPI-C" function real cld_model_adaptiveness();
 import "DPI-C" function real cld_model_link_load(
   input int node,
   input int dir
 );
+import "DPI-C" function real cld_model_class_link_load(
+  input int cls,
+  input int node,
+  input int dir
+);
+import "DPI-C" function real cld_model_class_max_link_load(input int cls);
+import "DPI-C" function real cld_model_shared_max_link_load();
 import "DPI-C" function real cld_model_max_link_load();
 import "DPI-C" function real cld_model_escape_saturation();
 import "DPI-C" function void cld_model_report();

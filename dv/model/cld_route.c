@@ -12,23 +12,41 @@ static int adaptive_tables;
 static int root;
 static int extra_turns;
 static int refined_moves;
+static int split_classes = 1;
+static int split_moves;
+static int split_kept;
 static int label[CLD_MAX_NODES];
 static int escape[CLD_MAX_NODES][CLD_MAX_NODES];
 static int route_len[CLD_MAX_NODES][CLD_MAX_NODES];
+static int class_escape[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_MAX_NODES];
+static int class_len[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_MAX_NODES];
 static int mask[CLD_MAX_NODES][CLD_MAX_NODES];
 static unsigned char valid[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_MAX_NODES];
 static int dropped;
 static double pair_load[CLD_MAX_NODES][CLD_NUM_DIRS];
+static double class_pair_load[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_NUM_DIRS];
 static double demand[CLD_MAX_NODES][CLD_MAX_NODES];
+static double class_demand[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_MAX_NODES];
+static double class_fraction[CLD_NUM_CLASSES][CLD_MAX_NODES];
+static double shared_peak;
+static int shared_escape[CLD_MAX_NODES][CLD_MAX_NODES];
+static int shared_len[CLD_MAX_NODES][CLD_MAX_NODES];
+static int response_root;
 static int balance_removed;
 static double adaptiveness_before;
 static double peak_before[CLD_NUM_SELECT_RULES];
 static double predicted[CLD_NUM_SELECT_RULES][CLD_MAX_NODES][CLD_NUM_DIRS];
 static double predicted_escape[CLD_NUM_SELECT_RULES][CLD_MAX_NODES][CLD_NUM_DIRS];
+static double predicted_class[CLD_NUM_SELECT_RULES][CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_NUM_DIRS];
 
 static double adaptiveness(void);
 
 void cld_route_invalidate(void) { built = 0; }
+
+void cld_model_split_classes(int split) {
+  split_classes = split != 0;
+  built = 0;
+}
 
 static int nodes(void) { return cld_model_num_nodes(); }
 
@@ -149,12 +167,18 @@ static void remove_tree(int dest, double load[][CLD_NUM_DIRS]) {
   }
 }
 
-/* Build and balance every tree for one root, and return the largest link load */
-static double build_escape(int start, long *hops) {
+/*
+ * Build and balance every tree for one root on top of a base load, if any,
+ * and return the largest link load of the sum
+ */
+static double build_escape(int start, long *hops, double base[][CLD_NUM_DIRS]) {
   static double load[CLD_MAX_NODES][CLD_NUM_DIRS];
   double worst = 0;
   compute_labels(start);
-  memset(load, 0, sizeof load);
+  if (base)
+    memcpy(load, base, sizeof load);
+  else
+    memset(load, 0, sizeof load);
   for (int pass = 0; pass < BALANCE_PASSES; pass++) {
     for (int d = 0; d < nodes(); d++) {
       if (!cld_model_node_live(d)) continue;
@@ -301,20 +325,16 @@ static int build_greedy(double previous[][CLD_NUM_DIRS], long *hops) {
   return 1;
 }
 
-/*
- * Count the traffic on every link of the current escape routes, either one
- * unit per router pair or the demand of the communication graph
- */
-static double measure_load_weighted(int use_demand) {
+/* Count one unit per router pair on every link of the working escape routes */
+static double measure_load(void) {
   double worst = 0;
   memset(pair_load, 0, sizeof pair_load);
   for (int s = 0; s < nodes(); s++) {
     for (int dest = 0; dest < nodes(); dest++) {
       int hop = s;
-      double weight = use_demand ? demand[s][dest] : 1.0;
-      if (!cld_model_node_live(s) || !cld_model_node_live(dest) || weight == 0) continue;
+      if (!cld_model_node_live(s) || !cld_model_node_live(dest)) continue;
       for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
-        pair_load[hop][escape[hop][dest]] += weight;
+        pair_load[hop][escape[hop][dest]] += 1.0;
         hop = live_neighbour(hop, escape[hop][dest]);
       }
     }
@@ -325,13 +345,48 @@ static double measure_load_weighted(int use_demand) {
   return worst;
 }
 
-static double measure_load(void) { return measure_load_weighted(0); }
+/* Weight of the traffic from s to dest in one class */
+static double class_weight(int use_demand, int cls, int s, int dest) {
+  return use_demand ? class_demand[cls][s][dest] : 0.5;
+}
 
 /*
- * Grow the routes again with extra turns and keep the lightest pass. Returns 1
- * if that pass beats the given load, leaving its routes in place.
+ * Count the traffic of each class on every link of its escape routes, and
+ * their sum. Each class carries half a unit per router pair, or its demand
+ * in the communication graph.
  */
-static int rebalance(double limit) {
+static double measure_classes(int use_demand) {
+  double worst = 0;
+  memset(class_pair_load, 0, sizeof class_pair_load);
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    for (int s = 0; s < nodes(); s++) {
+      for (int dest = 0; dest < nodes(); dest++) {
+        int hop = s;
+        double weight = class_weight(use_demand, c, s, dest);
+        if (!cld_model_node_live(s) || !cld_model_node_live(dest) || weight == 0) continue;
+        for (int step = 0; step < nodes() && hop != dest && class_escape[c][hop][dest] >= 0;
+             step++) {
+          class_pair_load[c][hop][class_escape[c][hop][dest]] += weight;
+          hop = live_neighbour(hop, class_escape[c][hop][dest]);
+        }
+      }
+    }
+  }
+  for (int n = 0; n < nodes(); n++) {
+    for (int d = 0; d < CLD_NUM_DIRS; d++) {
+      pair_load[n][d] = class_pair_load[CLD_CLASS_REQ][n][d] + class_pair_load[CLD_CLASS_RSP][n][d];
+      if (pair_load[n][d] > worst) worst = pair_load[n][d];
+    }
+  }
+  return worst;
+}
+
+/*
+ * Grow the routes again with extra turns and keep the lightest pass, counting
+ * a base load, if any, under the routes. Returns 1 if that pass beats the
+ * given load, leaving its routes in place.
+ */
+static int rebalance(double limit, double base[][CLD_NUM_DIRS]) {
   static double previous[CLD_MAX_NODES][CLD_NUM_DIRS];
   static int kept_escape[CLD_MAX_NODES][CLD_MAX_NODES];
   static int kept_len[CLD_MAX_NODES][CLD_MAX_NODES];
@@ -341,9 +396,15 @@ static int rebalance(double limit) {
   memset(previous, 0, sizeof previous);
   compute_labels(root);
   for (int pass = 0; pass < BALANCE_PASSES; pass++) {
-    double worst;
+    double worst = 0;
     if (!build_greedy(previous, &hops)) break;
-    worst = measure_load();
+    measure_load();
+    for (int n = 0; n < nodes(); n++) {
+      for (int d = 0; d < CLD_NUM_DIRS; d++) {
+        if (base) pair_load[n][d] += base[n][d];
+        if (pair_load[n][d] > worst) worst = pair_load[n][d];
+      }
+    }
     if (kept_load < 0 || worst < kept_load) {
       kept_load = worst;
       memcpy(kept_escape, escape, sizeof escape);
@@ -356,38 +417,40 @@ static int rebalance(double limit) {
   if (kept_load < 0 || kept_load >= limit) return 0;
   memcpy(escape, kept_escape, sizeof escape);
   memcpy(route_len, kept_len, sizeof route_len);
-  measure_load();
   return 1;
 }
 
 /*
- * Refine the escape routes one next hop at a time. Each step takes the busiest
- * link and moves one router's route towards one destination off it, where the
- * new route is no longer than the old one or at most REFINE_SLACK hops longer
- * than the shortest, every link on it stays below the old peak, and the
- * dependency graph over all router pairs stays acyclic. Loads count one unit
- * per router pair, or the demand of the communication graph.
+ * Refine the escape routes one next hop at a time. Each step takes the
+ * busiest link of the summed load and moves one router's route towards one
+ * destination off it, where the new route is no longer than the old one or
+ * at most REFINE_SLACK hops longer than the shortest, every link on it stays
+ * below the old peak, and the dependency graph of every class it changes
+ * stays acyclic. With shared routes a move changes both classes together.
+ * With split routes it changes one class, and the routes of the two classes
+ * can part.
  */
 #define REFINE_SLACK 2
 #define REFINE_STEPS 4000
 
-static int dependency_count[CLD_NUM_CHANNELS][CLD_NUM_CHANNELS];
+static int dependency_count[CLD_NUM_CLASSES][CLD_NUM_CHANNELS][CLD_NUM_CHANNELS];
 
-/* Walk the escape route of every pair and count its dependencies */
-static void count_dependencies(void) {
-  memset(dependency_count, 0, sizeof dependency_count);
+/* Walk the escape route of every pair of one class and count its dependencies */
+static void count_dependencies(int cls) {
+  memset(dependency_count[cls], 0, sizeof dependency_count[cls]);
   for (int n = 0; n < nodes(); n++) {
     for (int dest = 0; dest < nodes(); dest++) {
       int m;
       if (n == dest || !cld_model_node_live(n) || !cld_model_node_live(dest)) continue;
-      m = live_neighbour(n, escape[n][dest]);
+      m = live_neighbour(n, class_escape[cls][n][dest]);
       if (m == dest) continue;
-      dependency_count[channel(n, escape[n][dest])][channel(m, escape[m][dest])]++;
+      dependency_count[cls][channel(n, class_escape[cls][n][dest])]
+                      [channel(m, class_escape[cls][m][dest])]++;
     }
   }
 }
 
-static int channel_reaches(int from, int target) {
+static int channel_reaches(int cls, int from, int target) {
   static unsigned char seen[CLD_NUM_CHANNELS];
   int stack[CLD_NUM_CHANNELS];
   int depth = 0;
@@ -399,7 +462,7 @@ static int channel_reaches(int from, int target) {
     int c = stack[--depth];
     if (c == target) return 1;
     for (int t = 0; t < channels; t++) {
-      if (dependency_count[c][t] && !seen[t]) {
+      if (dependency_count[cls][c][t] && !seen[t]) {
         seen[t] = 1;
         stack[depth++] = t;
       }
@@ -408,24 +471,67 @@ static int channel_reaches(int from, int target) {
   return 0;
 }
 
-/* Change or restore the dependencies of router n towards dest */
-static void move_dependencies(int n, int dest, int port, int sign) {
+/* Change or restore the dependencies of router n towards dest in one class */
+static void move_dependencies(int cls, int n, int dest, int port, int sign) {
+  int (*route)[CLD_MAX_NODES] = class_escape[cls];
   int m = live_neighbour(n, port);
   for (int d = 0; d < CLD_NUM_DIRS; d++) {
     int p = live_neighbour(n, d);
-    if (p < 0 || p == dest || escape[p][dest] != (d + 2) % CLD_NUM_DIRS) continue;
-    dependency_count[channel(p, escape[p][dest])][channel(n, port)] += sign;
+    if (p < 0 || p == dest || route[p][dest] != (d + 2) % CLD_NUM_DIRS) continue;
+    dependency_count[cls][channel(p, route[p][dest])][channel(n, port)] += sign;
   }
-  if (m != dest) dependency_count[channel(n, port)][channel(m, escape[m][dest])] += sign;
+  if (m != dest) dependency_count[cls][channel(n, port)][channel(m, route[m][dest])] += sign;
 }
 
-static int refine_routes(int use_demand) {
+/* Tell whether moving router n towards dest onto port keeps one class acyclic */
+static int move_acyclic(int cls, int n, int dest, int port) {
+  int (*route)[CLD_MAX_NODES] = class_escape[cls];
+  int old = route[n][dest];
+  int m = live_neighbour(n, port);
+  int acyclic = 1;
+  move_dependencies(cls, n, dest, old, -1);
+  route[n][dest] = port;
+  move_dependencies(cls, n, dest, port, 1);
+  for (int d = 0; d < CLD_NUM_DIRS && acyclic; d++) {
+    int p = live_neighbour(n, d);
+    if (p < 0 || p == dest || route[p][dest] != (d + 2) % CLD_NUM_DIRS) continue;
+    if (channel_reaches(cls, channel(n, port), channel(p, route[p][dest]))) acyclic = 0;
+  }
+  if (acyclic && m != dest && channel_reaches(cls, channel(m, route[m][dest]), channel(n, port)))
+    acyclic = 0;
+  move_dependencies(cls, n, dest, port, -1);
+  route[n][dest] = old;
+  move_dependencies(cls, n, dest, old, 1);
+  return acyclic;
+}
+
+/* Refresh the route lengths of one class towards one destination */
+static void refresh_lengths(int cls, int dest) {
+  for (int n = 0; n < nodes(); n++) {
+    int hop = n, length = 0;
+    if (!cld_model_node_live(n)) continue;
+    for (; length < nodes() && hop != dest; length++)
+      hop = live_neighbour(hop, class_escape[cls][hop][dest]);
+    class_len[cls][n][dest] = length;
+  }
+}
+
+static int refine_routes(int use_demand, int split) {
+  int groups = split ? CLD_NUM_CLASSES : 1;
   int moves = 0;
-  count_dependencies();
+  double class_cap = 0;
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) count_dependencies(c);
+
+  /* Hold each class under the busiest link of either class at the start */
+  measure_classes(use_demand);
+  for (int c = 0; c < CLD_NUM_CLASSES; c++)
+    for (int n = 0; n < nodes(); n++)
+      for (int d = 0; d < CLD_NUM_DIRS; d++)
+        if (class_pair_load[c][n][d] > class_cap) class_cap = class_pair_load[c][n][d];
   for (int step = 0; step < REFINE_STEPS; step++) {
-    double peak = measure_load_weighted(use_demand);
+    double peak = measure_classes(use_demand);
     int peak_node = -1, peak_dir = -1;
-    int best_n = -1, best_dest = -1, best_port = -1;
+    int best_group = -1, best_n = -1, best_dest = -1, best_port = -1;
     double best_value = 0;
     for (int n = 0; n < nodes(); n++)
       for (int d = 0; d < CLD_NUM_DIRS; d++)
@@ -435,120 +541,127 @@ static int refine_routes(int use_demand) {
         }
     if (peak_node < 0 || peak == 0) break;
 
-    /* Try every router whose route crosses the peak link */
-    for (int dest = 0; dest < nodes(); dest++) {
-      double through[CLD_MAX_NODES];
-      if (!cld_model_node_live(dest)) continue;
-      memset(through, 0, sizeof through);
-      for (int s = 0; s < nodes(); s++) {
-        int hop = s;
-        if (!cld_model_node_live(s)) continue;
-        for (int k = 0; k < nodes() && hop != dest; k++) {
-          through[hop] += use_demand ? demand[s][dest] : 1.0;
-          hop = live_neighbour(hop, escape[hop][dest]);
-        }
-      }
-      if (through[peak_node] == 0 || escape[peak_node][dest] != peak_dir) continue;
-      for (int n = 0; n < nodes(); n++) {
-        int on_peak = 0, hop = n;
-        if (n == dest || through[n] == 0) continue;
-        for (int k = 0; k < nodes() && hop != dest; k++) {
-          if (hop == peak_node) on_peak = 1;
-          hop = live_neighbour(hop, escape[hop][dest]);
-        }
-        if (!on_peak) continue;
-        for (int port = 0; port < CLD_NUM_DIRS; port++) {
-          int m = live_neighbour(n, port);
-          int length = 1, fits = 1, passes_peak = 0;
-          double value = 0;
-          if (m < 0 || port == escape[n][dest]) continue;
-
-          /* The new route must avoid n, stay short and stay below the peak */
-          hop = m;
-          for (int k = 0; k < nodes() && hop != dest && fits; k++) {
-            int next = escape[hop][dest];
-            if (hop == n) fits = 0;
-            if (hop == peak_node) passes_peak = 1;
-            if (pair_load[hop][next] + through[n] >= peak) fits = 0;
-            hop = live_neighbour(hop, next);
-            length++;
+    /* Try every router whose route crosses the peak link, in each group of classes */
+    for (int group = 0; group < groups; group++) {
+      int first = split ? group : 0;
+      int last = split ? group : CLD_NUM_CLASSES - 1;
+      int (*route)[CLD_MAX_NODES] = class_escape[first];
+      for (int dest = 0; dest < nodes(); dest++) {
+        double through[CLD_MAX_NODES];
+        if (!cld_model_node_live(dest)) continue;
+        memset(through, 0, sizeof through);
+        for (int s = 0; s < nodes(); s++) {
+          int hop = s;
+          double weight = 0;
+          if (!cld_model_node_live(s)) continue;
+          for (int c = first; c <= last; c++) weight += class_weight(use_demand, c, s, dest);
+          for (int k = 0; k < nodes() && hop != dest; k++) {
+            through[hop] += weight;
+            hop = live_neighbour(hop, route[hop][dest]);
           }
-          if (!fits || passes_peak || hop != dest) continue;
-          if (pair_load[n][port] + through[n] >= peak) continue;
-          if (length > route_len[n][dest] && length > cld_model_shortest(n, dest) + REFINE_SLACK)
-            continue;
-          value = pair_load[n][port] + through[n] + 0.5 * length;
-          if (best_n >= 0 && value >= best_value) continue;
+        }
+        if (through[peak_node] == 0 || route[peak_node][dest] != peak_dir) continue;
+        for (int n = 0; n < nodes(); n++) {
+          int on_peak = 0, hop = n;
+          if (n == dest || through[n] == 0) continue;
+          for (int k = 0; k < nodes() && hop != dest; k++) {
+            if (hop == peak_node) on_peak = 1;
+            hop = live_neighbour(hop, route[hop][dest]);
+          }
+          if (!on_peak) continue;
+          for (int port = 0; port < CLD_NUM_DIRS; port++) {
+            int m = live_neighbour(n, port);
+            int length = 1, fits = 1, passes_peak = 0, acyclic = 1;
+            double value = 0;
+            if (m < 0 || port == route[n][dest]) continue;
 
-          /* Keep the dependency graph acyclic */
-          move_dependencies(n, dest, escape[n][dest], -1);
-          {
-            int old = escape[n][dest];
-            int acyclic = 1;
-            escape[n][dest] = port;
-            move_dependencies(n, dest, port, 1);
-            for (int d = 0; d < CLD_NUM_DIRS && acyclic; d++) {
-              int p = live_neighbour(n, d);
-              if (p < 0 || p == dest || escape[p][dest] != (d + 2) % CLD_NUM_DIRS) continue;
-              if (channel_reaches(channel(n, port), channel(p, escape[p][dest]))) acyclic = 0;
+            /* The new route must avoid n, stay short and stay below the peak */
+            hop = m;
+            for (int k = 0; k < nodes() && hop != dest && fits; k++) {
+              int next = route[hop][dest];
+              if (hop == n) fits = 0;
+              if (hop == peak_node) passes_peak = 1;
+              if (pair_load[hop][next] + through[n] >= peak) fits = 0;
+              if (split && class_pair_load[first][hop][next] + through[n] > class_cap + 1e-9)
+                fits = 0;
+              hop = live_neighbour(hop, next);
+              length++;
             }
-            if (acyclic && m != dest && channel_reaches(channel(m, escape[m][dest]), channel(n, port)))
-              acyclic = 0;
-            move_dependencies(n, dest, port, -1);
-            escape[n][dest] = old;
-            move_dependencies(n, dest, old, 1);
+            if (!fits || passes_peak || hop != dest) continue;
+            if (pair_load[n][port] + through[n] >= peak) continue;
+            if (split && class_pair_load[first][n][port] + through[n] > class_cap + 1e-9) continue;
+            if (length > class_len[first][n][dest] &&
+                length > cld_model_shortest(n, dest) + REFINE_SLACK)
+              continue;
+            value = pair_load[n][port] + through[n] + 0.5 * length;
+            if (best_n >= 0 && value >= best_value) continue;
+
+            /* Keep the dependency graph of every class in the group acyclic */
+            for (int c = first; c <= last && acyclic; c++) acyclic = move_acyclic(c, n, dest, port);
             if (!acyclic) continue;
+            best_group = group;
+            best_n = n;
+            best_dest = dest;
+            best_port = port;
+            best_value = value;
           }
-          best_n = n;
-          best_dest = dest;
-          best_port = port;
-          best_value = value;
         }
       }
     }
     if (best_n < 0) break;
 
     /* Apply the best move and refresh the route lengths towards its destination */
-    move_dependencies(best_n, best_dest, escape[best_n][best_dest], -1);
-    escape[best_n][best_dest] = best_port;
-    move_dependencies(best_n, best_dest, best_port, 1);
-    for (int n = 0; n < nodes(); n++) {
-      int hop = n, length = 0;
-      if (!cld_model_node_live(n)) continue;
-      for (; length < nodes() && hop != best_dest; length++)
-        hop = live_neighbour(hop, escape[hop][best_dest]);
-      route_len[n][best_dest] = length;
+    for (int c = split ? best_group : 0; c <= (split ? best_group : CLD_NUM_CLASSES - 1); c++) {
+      move_dependencies(c, best_n, best_dest, class_escape[c][best_n][best_dest], -1);
+      class_escape[c][best_n][best_dest] = best_port;
+      move_dependencies(c, best_n, best_dest, best_port, 1);
+      refresh_lengths(c, best_dest);
     }
     moves++;
   }
-  measure_load_weighted(use_demand);
+  measure_classes(use_demand);
   return moves;
 }
 
 /*
  * Demand between routers, in the units of the escape pair count. The
  * all-to-all graph stands for uniform traffic among tiles, one unit per tile
- * pair. Otherwise every source endpoint offers the same load, split evenly
- * over its flows, and both classes add up because they share the links.
+ * pair, half in each class. Otherwise every source endpoint offers the same
+ * load, split evenly over its flows. The total adds both classes because
+ * they share the adaptive masks and the links.
  */
 static void compute_demand(void) {
   static int source_flows[CLD_MAX_ENDPOINTS];
   int flows = cld_model_graph_size();
   int tiles = cld_model_num_tiles();
-  memset(demand, 0, sizeof demand);
+  memset(class_demand, 0, sizeof class_demand);
   if (cld_model_graph_uniform()) {
     for (int s = 0; s < tiles; s++)
       for (int d = 0; d < tiles; d++)
-        if (s != d) demand[cld_model_tile_node(s)][cld_model_tile_node(d)] = 1.0;
-    return;
+        for (int c = 0; c < CLD_NUM_CLASSES && s != d; c++)
+          class_demand[c][cld_model_tile_node(s)][cld_model_tile_node(d)] = 0.5;
+  } else {
+    memset(source_flows, 0, sizeof source_flows);
+    for (int f = 0; f < flows; f++) source_flows[cld_model_flow_source(f)]++;
+    for (int f = 0; f < flows; f++) {
+      const cld_flow_t *flow = cld_model_graph_flow(f);
+      if (flow->src_node == flow->dst_node) continue;
+      class_demand[flow->cls][flow->src_node][flow->dst_node] +=
+          (double)(tiles - 1) / source_flows[cld_model_flow_source(f)];
+    }
   }
-  memset(source_flows, 0, sizeof source_flows);
-  for (int f = 0; f < flows; f++) source_flows[cld_model_flow_source(f)]++;
-  for (int f = 0; f < flows; f++) {
-    const cld_flow_t *flow = cld_model_graph_flow(f);
-    if (flow->src_node == flow->dst_node) continue;
-    demand[flow->src_node][flow->dst_node] +=
-        (double)(tiles - 1) / source_flows[cld_model_flow_source(f)];
+
+  /* Total demand and the class mix towards each destination */
+  memset(class_fraction, 0, sizeof class_fraction);
+  for (int dest = 0; dest < nodes(); dest++) {
+    double total = 0;
+    for (int s = 0; s < nodes(); s++) {
+      demand[s][dest] = class_demand[CLD_CLASS_REQ][s][dest] + class_demand[CLD_CLASS_RSP][s][dest];
+      total += demand[s][dest];
+      for (int c = 0; c < CLD_NUM_CLASSES; c++) class_fraction[c][dest] += class_demand[c][s][dest];
+    }
+    for (int c = 0; c < CLD_NUM_CLASSES; c++)
+      class_fraction[c][dest] = total > 0 ? class_fraction[c][dest] / total : 0.5;
   }
 }
 
@@ -561,51 +674,59 @@ static int port_count(int ports) {
 /*
  * Predict the load of every link when adaptive packets never fall back and
  * take either the lowest-numbered permitted port or an even share of every
- * permitted port. A router with an empty mask hands its traffic to escape.
+ * permitted port. A router with an empty mask hands its traffic to the
+ * escape routes of its class.
  */
 static void predict(int rule) {
   double arriving[CLD_MAX_NODES];
   double fallen[CLD_MAX_NODES];
   memset(predicted[rule], 0, sizeof predicted[rule]);
   memset(predicted_escape[rule], 0, sizeof predicted_escape[rule]);
-  for (int dest = 0; dest < nodes(); dest++) {
-    if (!cld_model_node_live(dest)) continue;
-    for (int n = 0; n < nodes(); n++) {
-      arriving[n] = demand[n][dest];
-      fallen[n] = 0;
-    }
-
-    /* Spread adaptive traffic, farthest routers first */
-    for (int length = 2 * CLD_MAX_NODES - 1; length > 0; length--) {
+  memset(predicted_class[rule], 0, sizeof predicted_class[rule]);
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    int (*route)[CLD_MAX_NODES] = class_escape[c];
+    double (*load)[CLD_NUM_DIRS] = predicted_class[rule][c];
+    for (int dest = 0; dest < nodes(); dest++) {
+      if (!cld_model_node_live(dest)) continue;
       for (int n = 0; n < nodes(); n++) {
-        int ports, count;
-        if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
-        if (arriving[n] == 0) continue;
-        ports = mask[n][dest];
-        if (rule == CLD_SELECT_LOWEST) ports &= -ports;
-        count = port_count(ports);
-        if (count == 0) {
-          fallen[n] += arriving[n];
-          continue;
-        }
-        for (int d = 0; d < CLD_NUM_DIRS; d++) {
-          if (!(ports >> d & 1)) continue;
-          predicted[rule][n][d] += arriving[n] / count;
-          arriving[live_neighbour(n, d)] += arriving[n] / count;
-        }
+        arriving[n] = class_demand[c][n][dest];
+        fallen[n] = 0;
       }
-    }
 
-    /* Follow the escape routes from where traffic fell back */
-    for (int n = 0; n < nodes(); n++) {
-      int hop = n;
-      if (fallen[n] == 0) continue;
-      for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
-        predicted[rule][hop][escape[hop][dest]] += fallen[n];
-        predicted_escape[rule][hop][escape[hop][dest]] += fallen[n];
-        hop = live_neighbour(hop, escape[hop][dest]);
+      /* Spread adaptive traffic, farthest routers first */
+      for (int length = 2 * CLD_MAX_NODES - 1; length > 0; length--) {
+        for (int n = 0; n < nodes(); n++) {
+          int ports, count;
+          if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
+          if (arriving[n] == 0) continue;
+          ports = mask[n][dest];
+          if (rule == CLD_SELECT_LOWEST) ports &= -ports;
+          count = port_count(ports);
+          if (count == 0) {
+            fallen[n] += arriving[n];
+            continue;
+          }
+          for (int d = 0; d < CLD_NUM_DIRS; d++) {
+            if (!(ports >> d & 1)) continue;
+            load[n][d] += arriving[n] / count;
+            arriving[live_neighbour(n, d)] += arriving[n] / count;
+          }
+        }
+      }
+
+      /* Follow the escape routes from where traffic fell back */
+      for (int n = 0; n < nodes(); n++) {
+        int hop = n;
+        if (fallen[n] == 0) continue;
+        for (int step = 0; step < nodes() && hop != dest && route[hop][dest] >= 0; step++) {
+          load[hop][route[hop][dest]] += fallen[n];
+          predicted_escape[rule][hop][route[hop][dest]] += fallen[n];
+          hop = live_neighbour(hop, route[hop][dest]);
+        }
       }
     }
+    for (int n = 0; n < nodes(); n++)
+      for (int d = 0; d < CLD_NUM_DIRS; d++) predicted[rule][n][d] += load[n][d];
   }
 }
 
@@ -652,10 +773,13 @@ static void balance_destination(int dest) {
       ports = mask[n][dest];
       count = port_count(ports);
       if (count == 0) {
-        int hop = n;
-        for (int step = 0; step < nodes() && hop != dest && escape[hop][dest] >= 0; step++) {
-          vector[channel(hop, escape[hop][dest])] += 1;
-          hop = live_neighbour(hop, escape[hop][dest]);
+        for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+          int (*route)[CLD_MAX_NODES] = class_escape[c];
+          int hop = n;
+          for (int step = 0; step < nodes() && hop != dest && route[hop][dest] >= 0; step++) {
+            vector[channel(hop, route[hop][dest])] += class_fraction[c][dest];
+            hop = live_neighbour(hop, route[hop][dest]);
+          }
         }
         continue;
       }
@@ -837,7 +961,8 @@ static void close_over(int cls, int source, int dest) {
     int ports;
     if (n == dest) continue;
     ports = mask[n][dest];
-    if (escape[n][dest] >= 0 && escape[n][dest] < CLD_NUM_DIRS) ports |= 1 << escape[n][dest];
+    if (class_escape[cls][n][dest] >= 0 && class_escape[cls][n][dest] < CLD_NUM_DIRS)
+      ports |= 1 << class_escape[cls][n][dest];
     for (int d = 0; d < CLD_NUM_DIRS; d++) {
       int m;
       if (!(ports >> d & 1)) continue;
@@ -879,6 +1004,104 @@ static void validate_closure(void) {
   }
 }
 
+/* Map a node or a port through one symmetry of the mesh */
+enum { FLIP_NORTH_SOUTH = 1, FLIP_EAST_WEST = 2, NUM_SYMMETRIES = 4 };
+
+static int mirror_node(int symmetry, int node) {
+  int mesh_x = cld_model_mesh_x();
+  int x = node % mesh_x, y = node / mesh_x;
+  if (symmetry & FLIP_EAST_WEST) x = mesh_x - 1 - x;
+  if (symmetry & FLIP_NORTH_SOUTH) y = cld_model_mesh_y() - 1 - y;
+  return y * mesh_x + x;
+}
+
+static int mirror_port(int symmetry, int port) {
+  if (port < 0 || port >= CLD_NUM_DIRS) return port;
+  if ((symmetry & FLIP_NORTH_SOUTH) && (port == CLD_NORTH || port == CLD_SOUTH)) return port ^ 2;
+  if ((symmetry & FLIP_EAST_WEST) && (port == CLD_EAST || port == CLD_WEST)) return port ^ 2;
+  return port;
+}
+
+/* Tell whether a symmetry maps the live routers and the tiles onto themselves */
+static int symmetry_holds(int symmetry) {
+  for (int n = 0; n < nodes(); n++) {
+    int m = mirror_node(symmetry, n);
+    if (cld_model_node_live(n) != cld_model_node_live(m)) return 0;
+    if ((cld_model_node_tile(n) < 0) != (cld_model_node_tile(m) < 0)) return 0;
+  }
+  return 1;
+}
+
+/*
+ * Seed the response routes, leaving the request routes as they are. The
+ * candidates are the image of the request routes under every symmetry of
+ * the mesh and its regions, which keeps them acyclic and as long, and a set
+ * of trees built again on top of the request load from the root that gives
+ * the lightest sum. The candidate with the lightest sum is kept.
+ */
+static int split_responses(void) {
+  static double base[CLD_MAX_NODES][CLD_NUM_DIRS];
+  static int kept_escape[CLD_MAX_NODES][CLD_MAX_NODES];
+  static int kept_len[CLD_MAX_NODES][CLD_MAX_NODES];
+  double kept_load = -1;
+  double best_load = -1;
+  long best_hops = 0;
+  int best_root = -1;
+  int request_root = root;
+  int (*request)[CLD_MAX_NODES] = class_escape[CLD_CLASS_REQ];
+
+  /* Count the request routes one unit per router pair */
+  measure_classes(0);
+  for (int n = 0; n < nodes(); n++)
+    for (int d = 0; d < CLD_NUM_DIRS; d++) base[n][d] = 2 * class_pair_load[CLD_CLASS_REQ][n][d];
+
+  /* Build trees on top of the request load from the lightest root */
+  for (int start = 0; start < nodes(); start++) {
+    long hops;
+    double worst;
+    if (!cld_model_node_live(start)) continue;
+    worst = build_escape(start, &hops, base);
+    if (best_root < 0 || worst < best_load || (worst == best_load && hops < best_hops)) {
+      best_root = start;
+      best_load = worst;
+      best_hops = hops;
+    }
+  }
+  if (best_root < 0) return 0;
+  root = best_root;
+  if (!rebalance(best_load, base)) build_escape(root, &best_hops, base);
+  root = request_root;
+  response_root = best_root;
+  memcpy(class_escape[CLD_CLASS_RSP], escape, sizeof escape);
+  memcpy(class_len[CLD_CLASS_RSP], route_len, sizeof route_len);
+  kept_load = measure_classes(0);
+  memcpy(kept_escape, escape, sizeof escape);
+  memcpy(kept_len, route_len, sizeof route_len);
+
+  /* Try the image of the request routes under each symmetry */
+  for (int symmetry = 1; symmetry < NUM_SYMMETRIES; symmetry++) {
+    double worst;
+    if (!symmetry_holds(symmetry)) continue;
+    for (int n = 0; n < nodes(); n++) {
+      for (int dest = 0; dest < nodes(); dest++) {
+        int from = mirror_node(symmetry, n), to = mirror_node(symmetry, dest);
+        class_escape[CLD_CLASS_RSP][n][dest] = mirror_port(symmetry, request[from][to]);
+        class_len[CLD_CLASS_RSP][n][dest] = class_len[CLD_CLASS_REQ][from][to];
+      }
+    }
+    worst = measure_classes(0);
+    if (worst < kept_load) {
+      kept_load = worst;
+      response_root = mirror_node(symmetry, request_root);
+      memcpy(kept_escape, class_escape[CLD_CLASS_RSP], sizeof kept_escape);
+      memcpy(kept_len, class_len[CLD_CLASS_RSP], sizeof kept_len);
+    }
+  }
+  memcpy(class_escape[CLD_CLASS_RSP], kept_escape, sizeof kept_escape);
+  memcpy(class_len[CLD_CLASS_RSP], kept_len, sizeof kept_len);
+  return 1;
+}
+
 int cld_model_build(int adaptive) {
   static unsigned char on_path[CLD_MAX_NODES][CLD_MAX_NODES];
   double best_load = -1;
@@ -893,7 +1116,7 @@ int cld_model_build(int adaptive) {
     long hops;
     double worst;
     if (!cld_model_node_live(start)) continue;
-    worst = build_escape(start, &hops);
+    worst = build_escape(start, &hops, 0);
     if (best_root < 0 || worst < best_load || (worst == best_load && hops < best_hops)) {
       best_root = start;
       best_load = worst;
@@ -904,11 +1127,41 @@ int cld_model_build(int adaptive) {
 
   /* Keep the rebalanced routes if they are lighter */
   root = best_root;
-  extra_turns = rebalance(best_load);
-  if (!extra_turns) build_escape(root, &best_hops);
-  refined_moves = refine_routes(0);
-  if (!cld_model_graph_uniform()) refined_moves += refine_routes(1);
-  measure_load_weighted(1);
+  extra_turns = rebalance(best_load, 0);
+  if (!extra_turns) build_escape(root, &best_hops, 0);
+
+  /* Refine the routes shared by both classes */
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    memcpy(class_escape[c], escape, sizeof escape);
+    memcpy(class_len[c], route_len, sizeof route_len);
+  }
+  refined_moves = refine_routes(0, 0);
+  if (!cld_model_graph_uniform()) refined_moves += refine_routes(1, 0);
+  shared_peak = measure_classes(1);
+  memcpy(shared_escape, class_escape[CLD_CLASS_REQ], sizeof shared_escape);
+  memcpy(shared_len, class_len[CLD_CLASS_REQ], sizeof shared_len);
+
+  /* Let the classes part where that lowers the busiest link of the sum */
+  split_moves = 0;
+  split_kept = 0;
+  response_root = root;
+  if (split_classes && split_responses()) {
+    split_kept = 1;
+    split_moves = refine_routes(0, 1);
+    if (!cld_model_graph_uniform()) split_moves += refine_routes(1, 1);
+  }
+
+  /* Keep the shared routes unless the split ones are lighter */
+  if (measure_classes(1) >= shared_peak - 1e-9) {
+    for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+      memcpy(class_escape[c], shared_escape, sizeof shared_escape);
+      memcpy(class_len[c], shared_len, sizeof shared_len);
+    }
+    split_moves = 0;
+    split_kept = 0;
+    response_root = root;
+    measure_classes(1);
+  }
 
   /* Mark routers on a shortest path of some flow */
   memset(on_path, 0, sizeof on_path);
@@ -991,13 +1244,14 @@ static int has_cycle(unsigned char edge[][CLD_NUM_CHANNELS], int count) {
 }
 
 /* Add the escape dependencies from router n towards dest */
-static void add_dependency(unsigned char edge[][CLD_NUM_CHANNELS], int n, int dest) {
+static void add_dependency(unsigned char edge[][CLD_NUM_CHANNELS], int cls, int n, int dest) {
+  int (*route)[CLD_MAX_NODES] = class_escape[cls];
   int m, out;
   if (n == dest) return;
-  m = live_neighbour(n, escape[n][dest]);
-  if (m < 0 || m == dest || escape[m][dest] < 0 || escape[m][dest] >= CLD_NUM_DIRS) return;
-  out = channel(n, escape[n][dest]);
-  edge[out][channel(m, escape[m][dest])] = 1;
+  m = live_neighbour(n, route[n][dest]);
+  if (m < 0 || m == dest || route[m][dest] < 0 || route[m][dest] >= CLD_NUM_DIRS) return;
+  out = channel(n, route[n][dest]);
+  edge[out][channel(m, route[m][dest])] = 1;
 }
 
 int cld_model_check(void) {
@@ -1019,7 +1273,7 @@ int cld_model_check(void) {
         int steps = 0;
         if (!valid[c][n][dest]) continue;
         while (hop != dest && steps <= nodes()) {
-          int port = escape[hop][dest];
+          int port = class_escape[c][hop][dest];
           int m = port >= 0 && port < CLD_NUM_DIRS ? live_neighbour(hop, port) : -1;
           if (m < 0 || !valid[c][m][dest]) break;
           hop = m;
@@ -1083,7 +1337,7 @@ int cld_model_check(void) {
     memset(edge, 0, sizeof edge);
     for (int n = 0; n < nodes(); n++)
       for (int dest = 0; dest < nodes(); dest++)
-        if (valid[c][n][dest]) add_dependency(edge, n, dest);
+        if (valid[c][n][dest]) add_dependency(edge, c, n, dest);
     if (has_cycle(edge, channels)) {
       fprintf(stderr, "cld_model: escape dependency cycle in class %d\n", c);
       errors++;
@@ -1098,8 +1352,8 @@ int cld_model_check(void) {
       int hop = flow->src_node;
       if (flow->cls != c) continue;
       for (int step = 0; step < nodes() && hop != flow->dst_node; step++) {
-        add_dependency(edge, hop, flow->dst_node);
-        hop = live_neighbour(hop, escape[hop][flow->dst_node]);
+        add_dependency(edge, c, hop, flow->dst_node);
+        hop = live_neighbour(hop, class_escape[c][hop][flow->dst_node]);
         if (hop < 0) break;
       }
     }
@@ -1114,13 +1368,14 @@ int cld_model_check(void) {
 
 int cld_model_table_entry(int router, int dest) {
   int entry = 0;
-  int port;
+  int request, response;
   if (!built || router < 0 || dest < 0 || router >= nodes() || dest >= nodes()) return 0;
-  port = escape[router][dest] < 0 ? 0 : escape[router][dest];
+  request = class_escape[CLD_CLASS_REQ][router][dest];
+  response = class_escape[CLD_CLASS_RSP][router][dest];
   if (valid[CLD_CLASS_REQ][router][dest])
-    entry |= CLD_ENTRY_REQ_VALID | port << CLD_ENTRY_REQ_PORT_SHIFT;
+    entry |= CLD_ENTRY_REQ_VALID | (request < 0 ? 0 : request) << CLD_ENTRY_REQ_PORT_SHIFT;
   if (valid[CLD_CLASS_RSP][router][dest])
-    entry |= CLD_ENTRY_RSP_VALID | port << CLD_ENTRY_RSP_PORT_SHIFT;
+    entry |= CLD_ENTRY_RSP_VALID | (response < 0 ? 0 : response) << CLD_ENTRY_RSP_PORT_SHIFT;
   return entry | mask[router][dest] << CLD_ENTRY_MASK_SHIFT;
 }
 
@@ -1130,9 +1385,10 @@ int cld_model_entry_valid(int router, int dest, int cls) {
   return valid[cls][router][dest];
 }
 
-int cld_model_escape_port(int router, int dest) {
+int cld_model_escape_port(int router, int dest, int cls) {
   if (!built || router < 0 || dest < 0 || router >= nodes() || dest >= nodes()) return -1;
-  return escape[router][dest];
+  if (cls < 0 || cls >= CLD_NUM_CLASSES) return -1;
+  return class_escape[cls][router][dest];
 }
 
 int cld_model_adaptive_mask(int router, int dest) {
@@ -1144,49 +1400,53 @@ int cld_model_escape_root(void) { return built ? root : -1; }
 
 int cld_model_mask_ports_dropped(void) { return dropped; }
 
-int cld_model_route_length(int src_node, int dst_node) {
+int cld_model_route_length(int src_node, int dst_node, int cls) {
   if (!built || !cld_model_node_live(src_node) || !cld_model_node_live(dst_node)) return -1;
-  return route_len[src_node][dst_node];
+  if (cls < 0 || cls >= CLD_NUM_CLASSES) return -1;
+  return class_len[cls][src_node][dst_node];
 }
 
-int cld_model_route_node(int src_node, int dst_node, int hop) {
+int cld_model_route_node(int src_node, int dst_node, int hop, int cls) {
   int node = src_node;
-  if (cld_model_route_length(src_node, dst_node) < hop || hop < 0) return -1;
-  for (int step = 0; step < hop; step++) node = live_neighbour(node, escape[node][dst_node]);
+  if (cld_model_route_length(src_node, dst_node, cls) < hop || hop < 0) return -1;
+  for (int step = 0; step < hop; step++)
+    node = live_neighbour(node, class_escape[cls][node][dst_node]);
   return node;
 }
 
-int cld_model_hops(int src_node, int src_port, int dst_node, int dst_port) {
+int cld_model_hops(int src_node, int src_port, int dst_node, int dst_port, int cls) {
   if (cld_model_endpoint_index(src_node, src_port) < 0) return -1;
   if (cld_model_endpoint_index(dst_node, dst_port) < 0) return -1;
-  return cld_model_route_length(src_node, dst_node);
+  return cld_model_route_length(src_node, dst_node, cls);
 }
 
 double cld_model_adaptiveness(void) { return built ? adaptiveness() : 0; }
 
 /* Count shortest paths the tables admit, starting on an adaptive channel */
 static double adaptiveness(void) {
-  static double admitted[CLD_MAX_NODES][CLD_MAX_NODES];
+  static double admitted[CLD_NUM_CLASSES][CLD_MAX_NODES][CLD_MAX_NODES];
   double sum = 0;
   int counted = 0;
   int flows = cld_model_graph_size();
-  for (int dest = 0; dest < nodes(); dest++) {
-    if (!cld_model_node_live(dest)) continue;
-    for (int length = 0; length < 2 * CLD_MAX_NODES; length++) {
-      for (int n = 0; n < nodes(); n++) {
-        double count = 0;
-        int port = escape[n][dest];
-        if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
-        if (n == dest) {
-          admitted[n][dest] = 1;
-          continue;
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    for (int dest = 0; dest < nodes(); dest++) {
+      if (!cld_model_node_live(dest)) continue;
+      for (int length = 0; length < 2 * CLD_MAX_NODES; length++) {
+        for (int n = 0; n < nodes(); n++) {
+          double count = 0;
+          int port = class_escape[c][n][dest];
+          if (!cld_model_node_live(n) || cld_model_shortest(n, dest) != length) continue;
+          if (n == dest) {
+            admitted[c][n][dest] = 1;
+            continue;
+          }
+          for (int d = 0; d < CLD_NUM_DIRS; d++)
+            if (mask[n][dest] >> d & 1) count += admitted[c][live_neighbour(n, d)][dest];
+          if (port >= 0 && port < CLD_NUM_DIRS && !(mask[n][dest] >> port & 1) &&
+              class_len[c][n][dest] == length)
+            count += 1;
+          admitted[c][n][dest] = count;
         }
-        for (int d = 0; d < CLD_NUM_DIRS; d++)
-          if (mask[n][dest] >> d & 1) count += admitted[live_neighbour(n, d)][dest];
-        if (port >= 0 && port < CLD_NUM_DIRS && !(mask[n][dest] >> port & 1) &&
-            route_len[n][dest] == length)
-          count += 1;
-        admitted[n][dest] = count;
       }
     }
   }
@@ -1194,7 +1454,7 @@ static double adaptiveness(void) {
     const cld_flow_t *flow = cld_model_graph_flow(f);
     int paths = cld_model_shortest_paths(flow->src_node, flow->dst_node);
     if (flow->src_node == flow->dst_node || paths == 0) continue;
-    sum += admitted[flow->src_node][flow->dst_node] / paths;
+    sum += admitted[flow->cls][flow->src_node][flow->dst_node] / paths;
     counted++;
   }
   return counted ? sum / counted : 1.0;
@@ -1206,6 +1466,29 @@ double cld_model_link_load(int node, int dir) {
   if (!built || node < 0 || node >= nodes() || dir < 0 || dir >= CLD_NUM_DIRS || tiles < 2)
     return 0;
   return pair_load[node][dir] / (tiles - 1);
+}
+
+/* Escape load of one class on a link, in the same units */
+double cld_model_class_link_load(int cls, int node, int dir) {
+  int tiles = cld_model_num_tiles();
+  if (!built || cls < 0 || cls >= CLD_NUM_CLASSES || node < 0 || node >= nodes() || dir < 0 ||
+      dir >= CLD_NUM_DIRS || tiles < 2)
+    return 0;
+  return class_pair_load[cls][node][dir] / (tiles - 1);
+}
+
+double cld_model_class_max_link_load(int cls) {
+  double worst = 0;
+  for (int n = 0; n < nodes(); n++)
+    for (int d = 0; d < CLD_NUM_DIRS; d++)
+      if (cld_model_class_link_load(cls, n, d) > worst) worst = cld_model_class_link_load(cls, n, d);
+  return worst;
+}
+
+/* Busiest escape link of the sum with routes shared by both classes */
+double cld_model_shared_max_link_load(void) {
+  int tiles = cld_model_num_tiles();
+  return built && tiles > 1 ? shared_peak / (tiles - 1) : 0;
 }
 
 double cld_model_max_link_load(void) {
@@ -1290,6 +1573,7 @@ static void report_prediction(int rule, const char *name) {
 
 void cld_model_report(void) {
   static const char names[] = "NESW";
+  static const char *class_names[CLD_NUM_CLASSES] = {"request", "response"};
   long hops = 0;
   long shortest = 0;
   int pairs = 0;
@@ -1301,30 +1585,45 @@ void cld_model_report(void) {
     return;
   }
 
-  /* Route lengths */
-  for (int s = 0; s < nodes(); s++) {
-    for (int d = 0; d < nodes(); d++) {
-      if (s == d || !cld_model_node_live(s) || !cld_model_node_live(d)) continue;
-      hops += route_len[s][d];
-      shortest += cld_model_shortest(s, d);
-      pairs++;
-    }
-  }
   printf("cld_model: %dx%d mesh, %d tiles, %d access points, %d flows, %s tables\n", mesh_x,
          cld_model_mesh_y(), cld_model_num_tiles(), cld_model_num_aps(), cld_model_graph_size(),
          adaptive_tables ? "adaptive" : "escape-only");
   printf("cld_model: escape routes up*/down* from root (%d,%d)%s, %d next hops moved off peak links\n",
          root % mesh_x, root / mesh_x, extra_turns ? ", rebalanced with extra turns" : "",
          refined_moves);
-  printf("cld_model: mean escape route %.3f hops, mean shortest %.3f hops\n",
-         pairs ? (double)hops / pairs : 0.0, pairs ? (double)shortest / pairs : 0.0);
+  if (split_kept)
+    printf("cld_model: classes split, response routes seeded from root (%d,%d), %d next hops of one "
+           "class moved off peak links of the sum\n",
+           response_root % mesh_x, response_root / mesh_x, split_moves);
+  else if (split_classes)
+    printf("cld_model: classes share their escape routes, split routes were no lighter\n");
+  else
+    printf("cld_model: classes share their escape routes\n");
+
+  /* Route lengths of each class */
+  for (int c = 0; c < CLD_NUM_CLASSES; c++) {
+    hops = 0;
+    shortest = 0;
+    pairs = 0;
+    for (int s = 0; s < nodes(); s++) {
+      for (int d = 0; d < nodes(); d++) {
+        if (s == d || !cld_model_node_live(s) || !cld_model_node_live(d)) continue;
+        hops += class_len[c][s][d];
+        shortest += cld_model_shortest(s, d);
+        pairs++;
+      }
+    }
+    printf("cld_model: %s class, mean escape route %.3f hops, mean shortest %.3f hops, busiest "
+           "escape link %.3f\n",
+           class_names[c], pairs ? (double)hops / pairs : 0.0,
+           pairs ? (double)shortest / pairs : 0.0, cld_model_class_max_link_load(c));
+  }
   printf("cld_model: degree of adaptiveness %.3f (%.3f before balancing), mask ports dropped %d, "
          "removed by balancing %d\n",
          cld_model_adaptiveness(), adaptiveness_before, dropped, balance_removed);
-  printf("cld_model: busiest escape link load %.3f with every packet on escape, escape-only bound "
-         "%.3f flit/node/cycle\n",
-         worst,
-         cld_model_escape_saturation());
+  printf("cld_model: busiest escape link load of both classes %.3f (%.3f with shared routes) with "
+         "every packet on escape, escape-only bound %.3f flit/node/cycle\n",
+         worst, cld_model_shared_max_link_load(), cld_model_escape_saturation());
 
   /* Predicted link loads of the graph's traffic */
   printf("cld_model: predicted loads for %s, no fall-back\n",
@@ -1348,10 +1647,12 @@ void cld_model_report(void) {
            y + 1, links, up, down);
   }
 
-  /* Busiest links */
+  /* Busiest links, with the share of each class */
   for (int n = 0; n < nodes(); n++)
     for (int d = 0; d < CLD_NUM_DIRS; d++)
       if (cld_model_link_load(n, d) >= 0.9 * worst && worst > 0)
-        printf("cld_model: link (%d,%d) %c load %.3f\n", n % mesh_x, n / mesh_x, names[d],
-               cld_model_link_load(n, d));
+        printf("cld_model: link (%d,%d) %c load %.3f, request %.3f, response %.3f\n", n % mesh_x,
+               n / mesh_x, names[d], cld_model_link_load(n, d),
+               cld_model_class_link_load(CLD_CLASS_REQ, n, d),
+               cld_model_class_link_load(CLD_CLASS_RSP, n, d));
 }

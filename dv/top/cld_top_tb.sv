@@ -279,7 +279,7 @@ module cld_top_tb;
       return table_entry[node][dest];
     endfunction
 
-    // Mark the entries on the escape route from src to dst
+    // Mark the entries on the escape route of one class from src to dst
     bit table_needed[MaxNodes][MaxNodes];
     int active_tiles[$];
 
@@ -288,11 +288,11 @@ module cld_top_tb;
       return table_needed[node][dest] ? table_entry[node][dest] : '0;
     endfunction
 
-    function automatic void need_route(int src, int dst);
+    function automatic void need_route(int src, int dst, int cls);
       int length;
-      length = cld_model_route_length(src, dst);
+      length = cld_model_route_length(src, dst, cls);
       for (int hop = 0; hop <= length; hop++)
-      table_needed[cld_model_route_node(src, dst, hop)][dst] = 1'b1;
+      table_needed[cld_model_route_node(src, dst, hop, cls)][dst] = 1'b1;
     endfunction
 
     function automatic void need_tile(int tile, int region, int only_ap = -1);
@@ -303,8 +303,8 @@ module cld_top_tb;
       for (int ap = 0; ap < region_aps[region]; ap++) begin
         if (only_ap >= 0 && ap != only_ap) continue;
         access_node = ap_node_of[region][ap];
-        need_route(node, access_node);
-        need_route(access_node, node);
+        need_route(node, access_node, 0);
+        need_route(access_node, node, 1);
       end
     endfunction
 
