@@ -987,60 +987,72 @@ module cld_mesh_harness
              worst_margin);
   endtask
 
-  // Block an adaptive link beside a region and expect a later packet to escape around it
-  task automatic run_corner_fallback();
+  // Block an adaptive link beside a region and expect a later packet of one
+  // class to escape around it. The search prefers a corner where the two
+  // classes leave on different escape ports, so the probe must take its own.
+  task automatic corner_fallback_round(int cls);
     int corner = -1;
     int port = -1;
     int target_node = -1;
     int next_node;
     int feeder;
     cld_packet probe;
-    for (int c = 0; c < Nodes && corner < 0; c++) begin
-      if (!node_live(CFG, c) || cld_model_port_region(c) == 0) continue;
-      for (int p = 0; p < NumDirs && corner < 0; p++) begin
-        next_node = cld_model_neighbour(c, p);
-        feeder = cld_model_neighbour(c, (p + 2) % NumDirs);
-        if (next_node < 0 || feeder < 0 || !node_live(CFG, next_node) || !node_live(CFG, feeder))
-          continue;
-        for (int d = 0; d < Nodes && corner < 0; d++) begin
-          int escape_port = cld_model_escape_port(c, d, 0);
-          if (!node_live(CFG, d) || d == c || cld_model_adaptive_mask(c, d) != 1 << p) continue;
-          if (escape_port == p || escape_port >= NumDirs) continue;
-          corner = c;
-          port = p;
-          target_node = d;
+    for (int pass = 0; pass < 2 && corner < 0; pass++) begin
+      for (int c = 0; c < Nodes && corner < 0; c++) begin
+        if (!node_live(CFG, c) || cld_model_port_region(c) == 0) continue;
+        for (int p = 0; p < NumDirs && corner < 0; p++) begin
+          next_node = cld_model_neighbour(c, p);
+          feeder = cld_model_neighbour(c, (p + 2) % NumDirs);
+          if (next_node < 0 || feeder < 0 || !node_live(CFG, next_node) || !node_live(CFG, feeder))
+            continue;
+          for (int d = 0; d < Nodes && corner < 0; d++) begin
+            int escape_port = cld_model_escape_port(c, d, cls);
+            int other_port = cld_model_escape_port(c, d, 1 - cls);
+            if (!node_live(CFG, d) || d == c || cld_model_adaptive_mask(c, d) != 1 << p) continue;
+            if (escape_port == p || escape_port >= NumDirs) continue;
+            if (pass == 0 && escape_port == other_port) continue;
+            corner = c;
+            port = p;
+            target_node = d;
+          end
         end
       end
     end
     if (corner < 0) begin
-      fail("no region corner where the adaptive and escape ports differ");
+      fail($sformatf("no region corner where the adaptive and class %0d escape ports differ", cls));
       return;
     end
     next_node = cld_model_neighbour(corner, port);
     feeder = cld_model_neighbour(corner, (port + 2) % NumDirs);
-    $display("%s: corner router %0d, adaptive port %0d blocked at router %0d, probe to node %0d",
-             test_name, corner, port, next_node, target_node);
+    $display("%s: class %0d, corner router %0d, adaptive port %0d blocked at router %0d",
+             test_name, cls, corner, port, next_node);
+    $display("%s: probe to node %0d, request escape port %0d, response escape port %0d",
+             test_name, target_node, cld_model_escape_port(corner, target_node, 0),
+             cld_model_escape_port(corner, target_node, 1));
 
-    // Fill the adaptive channel towards the held tile
+    // Fill the adaptive channel of the class towards the held tile
     sink_hold[node_tile(CFG, next_node)] = 1'b1;
     repeat (2) begin
-      void'(new_packet(node_tile(CFG, feeder), node_tile(CFG, next_node), 0, KindAdaptive, 5));
+      void'(new_packet(node_tile(CFG, feeder), node_tile(CFG, next_node), cls, KindAdaptive, 5));
     end
     repeat (40) @(posedge clk);
 
     // Send the probe, which may only take the escape port
-    probe = new_packet(node_tile(CFG, corner), node_tile(CFG, target_node), 0, KindAdaptive, 1);
+    probe = new_packet(node_tile(CFG, corner), node_tile(CFG, target_node), cls, KindAdaptive, 1);
     repeat (200) begin
       @(posedge clk);
       if (probe.delivered) break;
     end
-    if (!probe.delivered) fail("probe did not fall back to the escape port");
+    if (!probe.delivered) fail($sformatf("class %0d probe did not fall back to the escape port", cls));
     else
-      $display(
-          "%s: probe delivered in %0d cycles", test_name, probe.eject_cycle - probe.inject_cycle
-      );
+      $display("%s: class %0d probe delivered in %0d cycles", test_name, cls,
+               probe.eject_cycle - probe.inject_cycle);
     sink_hold[node_tile(CFG, next_node)] = 1'b0;
     wait_delivered(2000);
+  endtask
+
+  task automatic run_corner_fallback();
+    for (int cls = 0; cls < NumClasses; cls++) corner_fallback_round(cls);
   endtask
 
   // ---------------------------------------------------------------------------

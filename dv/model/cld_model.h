@@ -103,6 +103,7 @@ int cld_model_entry_valid(int router, int dest, int cls);
 int cld_model_escape_port(int router, int dest, int cls);
 int cld_model_adaptive_mask(int router, int dest);
 int cld_model_escape_root(void);
+int cld_model_split_entries(void);
 int cld_model_mask_ports_dropped(void);
 
 /* Routes on the escape channels of one class */

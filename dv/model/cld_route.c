@@ -1396,6 +1396,18 @@ int cld_model_adaptive_mask(int router, int dest) {
   return mask[router][dest];
 }
 
+/* Count the entries valid for both classes whose escape ports differ */
+int cld_model_split_entries(void) {
+  int count = 0;
+  if (!built) return 0;
+  for (int n = 0; n < nodes(); n++)
+    for (int dest = 0; dest < nodes(); dest++)
+      if (valid[CLD_CLASS_REQ][n][dest] && valid[CLD_CLASS_RSP][n][dest] &&
+          class_escape[CLD_CLASS_REQ][n][dest] != class_escape[CLD_CLASS_RSP][n][dest])
+        count++;
+  return count;
+}
+
 int cld_model_escape_root(void) { return built ? root : -1; }
 
 int cld_model_mask_ports_dropped(void) { return dropped; }
@@ -1593,8 +1605,8 @@ void cld_model_report(void) {
          refined_moves);
   if (split_kept)
     printf("cld_model: classes split, response routes seeded from root (%d,%d), %d next hops of one "
-           "class moved off peak links of the sum\n",
-           response_root % mesh_x, response_root / mesh_x, split_moves);
+           "class moved off peak links of the sum, %d entries with two escape ports\n",
+           response_root % mesh_x, response_root / mesh_x, split_moves, cld_model_split_entries());
   else if (split_classes)
     printf("cld_model: classes share their escape routes, split routes were no lighter\n");
   else
