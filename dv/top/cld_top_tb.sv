@@ -275,24 +275,33 @@ module cld_top_tb;
       end
     endfunction
 
-    function automatic logic [RegWidth-1:0] table_value(int node, int dest);
-      return table_entry[node][dest];
-    endfunction
-
     // Mark the entries on the escape route of one class from src to dst
     bit table_needed[MaxNodes][MaxNodes];
+    bit class_needed[NumClasses][MaxNodes][MaxNodes];
     int active_tiles[$];
 
-    // Entry that load_tables writes, zero where the test needs no route
+    // Entry that load_tables writes, valid only for the classes whose route
+    // the test walked through it. The two classes can leave a router on
+    // different escape ports, so a class whose route was not walked may find
+    // no entry further on.
     function automatic logic [RegWidth-1:0] loaded_value(int node, int dest);
-      return table_needed[node][dest] ? table_entry[node][dest] : '0;
+      cld_table_entry_t entry;
+      if (!table_needed[node][dest]) return '0;
+      entry = cld_table_entry_t'(table_entry[node][dest][TableEntryWidth-1:0]);
+      entry.req_valid &= class_needed[0][node][dest];
+      entry.rsp_valid &= class_needed[1][node][dest];
+      return RegWidth'(entry);
     endfunction
 
     function automatic void need_route(int src, int dst, int cls);
       int length;
+      int node;
       length = cld_model_route_length(src, dst, cls);
-      for (int hop = 0; hop <= length; hop++)
-      table_needed[cld_model_route_node(src, dst, hop, cls)][dst] = 1'b1;
+      for (int hop = 0; hop <= length; hop++) begin
+        node = cld_model_route_node(src, dst, hop, cls);
+        table_needed[node][dst] = 1'b1;
+        class_needed[cls][node][dst] = 1'b1;
+      end
     endfunction
 
     function automatic void need_tile(int tile, int region, int only_ap = -1);
@@ -427,9 +436,9 @@ module cld_top_tb;
       for (int n = 0; n < NumNodes; n++) begin
         if (!node_is_live[n]) continue;
         for (int d = 0; d < NumNodes; d++) begin
-          cld_mem_set_route(n, d, int'(table_needed[n][d] && table_entry[n][d][0]));
-          if (!table_needed[n][d] || table_entry[n][d] == 0) continue;
-          reg_write(node_reg(n, OffsetTable + 12'(4 * d)), table_entry[n][d]);
+          cld_mem_set_route(n, d, int'(loaded_value(n, d) & 32'h1));
+          if (loaded_value(n, d) == 0) continue;
+          reg_write(node_reg(n, OffsetTable + 12'(4 * d)), loaded_value(n, d));
         end
       end
     endtask
@@ -792,8 +801,8 @@ module cld_top_tb;
       reg_check(RegUnroute, 32'h0, 32'h1);
       reg_write(RegIrqStatus, 32'h2);
       drain();
-      reg_write(node_reg(node, OffsetTable + 12'(4 * dest)), table_value(node, dest));
-      cld_mem_set_route(node, dest, int'(table_entry[node][dest][0]));
+      reg_write(node_reg(node, OffsetTable + 12'(4 * dest)), loaded_value(node, dest));
+      cld_mem_set_route(node, dest, int'(loaded_value(node, dest) & 32'h1));
       resume();
       masters[0].read(4'd5, addr, 7, 4, BurstIncr, b);
     endtask
@@ -1162,8 +1171,8 @@ module cld_top_tb;
 
       step("rewrite a router table while drained");
       for (int d = 0; d < NumNodes; d++) begin
-        if (table_needed[tile_node_of[0]][d] && table_entry[tile_node_of[0]][d] != 0) begin
-          reg_write(node_reg(tile_node_of[0], OffsetTable + 12'(4 * d)), table_value(
+        if (loaded_value(tile_node_of[0], d) != 0) begin
+          reg_write(node_reg(tile_node_of[0], OffsetTable + 12'(4 * d)), loaded_value(
                     tile_node_of[0], d));
         end
       end
