@@ -112,14 +112,15 @@ tests are in ``dv/tests/cases/graph_*.txt``.
 Escape routes
 ~~~~~~~~~~~~~
 
-The escape routes are destination based, with one port per router and
-destination, and both classes use the same routes. The builder labels every
-live router with its distance from a root and calls a hop up when it moves
-towards the root. A route takes its up hops before its down hops, and a router
-that can reach the destination on down hops alone always does. Such up*/down*
-routes cannot form a dependency cycle with a mesh that has holes, and every
-router can reach every other one. The builder tries every live router as the
-root and keeps the one whose busiest link carries the least uniform traffic.
+The escape routes are destination based, with one port per router,
+destination and class. The builder first makes one set of routes for both
+classes. It labels every live router with its distance from a root and calls
+a hop up when it moves towards the root. A route takes its up hops before
+its down hops, and a router that can reach the destination on down hops
+alone always does. Such up*/down* routes cannot form a dependency cycle with
+a mesh that has holes, and every router can reach every other one. The
+builder tries every live router as the root and keeps the one whose busiest
+link carries the least uniform traffic.
 
 The builder then grows the routes again. The dependency graph is seeded with
 every turn that up*/down* allows, and a shorter or less loaded route may add
@@ -127,7 +128,7 @@ other turns where they keep the graph acyclic. Four passes reweigh each link by
 its load in the previous pass. The result is kept only if its busiest link is
 lighter.
 
-Last, the builder moves routes off the busiest link one next hop at a time.
+Next, the builder moves routes off the busiest link one next hop at a time.
 It takes the busiest link and, among the routers whose route to some
 destination crosses it, changes the next hop of one router towards that
 destination. The move is taken only if the new route avoids the router itself
@@ -136,7 +137,45 @@ dependency graph over the routes of all router pairs stays acyclic, and the
 route is no longer than before or at most two hops longer than the shortest
 path. Of the allowed moves, the one that leaves the least load on its first
 link wins, with shorter routes preferred. The builder repeats this until the
-busiest link can no longer be relieved. Every step is deterministic.
+busiest link can no longer be relieved. These are the shared routes.
+
+Each class has its own escape VCs and its own escape port in every entry, and
+its dependency graph only needs to be acyclic on its own. The builder
+therefore gives the response class routes of its own where that lowers the
+busiest link of the summed load of both classes. The request class keeps the
+shared routes. For the response class it tries two seeds and keeps the one
+with the lighter sum:
+
+- the image of the request routes under each mirror of the mesh (north to
+  south, east to west, or both) that maps every live router and every tile
+  onto one, which is acyclic and as long as the original;
+- trees built again from every root on top of the request load, followed by
+  the growing passes above with the same load underneath.
+
+The refinement then runs again on the summed load, and a move now changes the
+next hop of one class only. It must keep that class's dependency graph
+acyclic, and it must keep every link of that class at or below the busiest
+link of either class at the start of the refinement, so no link of a class
+carries more than the busiest class link of the shared routes. Other links
+of a class can rise up to that value. Without the limit the default
+configuration reaches 3.555 for the sum, but the busiest request link rises
+from 1.882 to 2.009, and that variant was not measured in the network. If the
+split routes do not lower the busiest link of the sum, both classes keep the
+shared routes. Every step is deterministic.
+
+For the default configuration the north-south mirror qualifies, because the
+west region is symmetric about the middle of the mesh, and it is the lighter
+seed. The request routes start from root (7,0) and the response routes are
+their mirror image from (7,7). The split refinement moves 39 next hops, and
+the busiest link of the sum drops from 3.764 to 3.618 per flit/node/cycle
+while the busiest link of each class stays at 1.882. The mean route of each
+class grows from 5.949 to 5.962 hops, against 5.523 for the shortest paths.
+
+You can call ``cld_model_split_classes(0)`` before ``cld_model_build`` to get
+the shared routes, which the mesh testbench does with
+``+escape_routes=shared``. The route functions ``cld_model_escape_port``,
+``cld_model_route_length``, ``cld_model_route_node`` and ``cld_model_hops``
+take the class as their last argument.
 
 Traffic demand
 ~~~~~~~~~~~~~~
@@ -144,14 +183,17 @@ Traffic demand
 The builder weighs routes by the traffic of the communication graph. The
 all-to-all graph stands for uniform traffic among tiles, which is the
 traffic of the saturation measurement, and gives every pair of tile routers
-one unit. In an application-specific graph every source endpoint offers the
-same load, split evenly over its flows, so a tile with one flow puts all its
-load on it. Both classes are added because they share the links. A link load
-is given in flits per cycle per flit/node/cycle offered by each source.
+one unit, half in each class. In an application-specific graph every source
+endpoint offers the same load, split evenly over its flows, so a tile with
+one flow puts all its load on it, and each flow's load counts in its own
+class. The load of a link is the sum of both classes, because they share the
+link. A link load is given in flits per cycle per flit/node/cycle offered by
+each source.
 
 The escape routes of an application-specific graph are refined twice, first
-on one unit per router pair as above and then on the demand of the graph.
-For the all-to-all graph the two are the same and the second pass is skipped.
+on one unit per router pair as above and then on the demand of the graph,
+both for the shared and for the split routes. For the all-to-all graph the
+two are the same and the second pass is skipped.
 
 Adaptive masks and closure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,9 +201,9 @@ Adaptive masks and closure
 With adaptive tables a router on a shortest path of some flow to a destination
 starts with every port to a live neighbour that is one hop closer, measured
 around the regions. With escape-only tables every mask is empty. For each
-class and destination the builder follows the adaptive masks and escape ports
-from every source of that class, and gives every router it reaches a valid
-entry for the class. A mask port is then kept only if the neighbour has a
+class and destination the builder follows the adaptive masks and the class's
+own escape ports from every source of that class, and gives every router it
+reaches a valid entry for the class. A mask port is then kept only if the neighbour has a
 valid entry for every class that is valid at the router. The destination
 router's own entry is valid with the local port as its escape port, because
 the router uses the header's destination port there.
@@ -194,14 +236,20 @@ selection rules, with no adaptive packet falling back to escape:
 - even split, where a router divides its traffic for a destination evenly
   over the ports of its mask.
 
-A router with an empty mask hands the traffic to its escape route, so with
-escape-only tables both rules give the escape load. The report gives, for
-each rule, the busiest link and the throughput bound it implies (the inverse
-of its load), the same before the masks were balanced, and the six busiest
-links with the part of each that rides escape VCs. It also gives the busiest
-escape link when every packet follows its escape route from the source, which
-bounds the escape-only throughput. Every test prints the report before the
-tables are loaded.
+A router with an empty mask hands the traffic of each class to that class's
+escape route, so with escape-only tables both rules give the escape load.
+The mask balancing splits the escape share of such a router by the class mix
+of the traffic to the destination. The report gives, for each rule, the
+busiest link and the throughput bound it implies (the inverse of its load),
+the same before the masks were balanced, and the six busiest links with the
+part of each that rides escape VCs.
+
+For every packet on its escape route from the source, the report gives the
+mean route length and the busiest link of each class, the busiest link of
+the sum with the figure of the shared routes beside it, and the escape-only
+bound that the sum implies. For the cuts and the busiest links it gives the
+sum, and for each busiest link also the share of each class. Every test
+prints the report before the tables are loaded.
 
 Checks and figures of merit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -216,9 +264,10 @@ finds, and a test fails on any of them. The checks are listed below.
 - Every mask holds at most two ports, and each of them leads to a neighbour
   one hop closer to the destination.
 - Every flow has a valid entry at its source.
-- For each class, the escape dependency graph over all valid entries is
-  acyclic. The express graph of each class follows the escape routes from the
-  sources of the class on VCs of its own, and it is checked separately.
+- For each class, the escape dependency graph of that class's own escape
+  ports over its valid entries is acyclic. The express graph of each class
+  follows the class's escape routes from its sources on VCs of its own, and it
+  is checked separately.
 
 The model reports the degree of adaptiveness as it is defined in "Deadlock Free
 Routing Algorithms for Mesh Topology NoC Systems with Regions", section 4.1. It
@@ -1134,19 +1183,27 @@ router link again once every head sent on it has been reported allocated by
 the downstream router, and in which a head waits out the escape patience
 before it falls back. Each load is one run of the open-loop test on the
 default configuration, listed in ``dv/mesh_default/measure.txt`` and run by
-``make measure``. The adaptive loads are the tests ``openloop_adaptive_*``
-(seed 1) and ``openloop_adaptive_seed2_*`` with ``+patience=8``, and the
+``make measure``, with ``+patience=8``. The default tables give each class
+its own escape routes (Escape routes). The adaptive loads are the tests
+``openloop_adaptive_*`` (seed 1) and ``openloop_adaptive_seed2_*``, and the
 escape-only loads are ``openloop_escape_*`` and ``openloop_escape_seed2_*``.
-Every test sets ``+loads=`` to its one load, so it starts from an empty
-network and draws its traffic from its seed alone. Latency is in cycles.
-Above saturation the latency covers only the packets that arrived in the
-window, so it depends on the window and shows no more than the trend.
+The tests ``openloop_adaptive_shared_*`` and ``openloop_escape_shared_*``
+run the same loads with ``+escape_routes=shared``, which gives both classes
+the shared routes of the tables before the split. Every test sets
+``+loads=`` to its one load, so it starts from an empty network and draws
+its traffic from its seed alone, and a split and a shared run of one load
+and seed draw the same traffic. Latency is in cycles. Above saturation the
+latency covers only the packets that arrived in the window, so it depends on
+the window and shows no more than the trend. Rows marked "shared, before"
+were measured with shared routes before the split was built, on the same
+router, by the lines that now run split tables.
 
 .. list-table:: Open-loop loads, adaptive tables, patience 8
    :header-rows: 1
 
    * - Seed
      - Offered
+     - Escape routes
      - Created
      - Accepted
      - Mean latency
@@ -1155,6 +1212,7 @@ window, so it depends on the window and shows no more than the trend.
      - Verdict
    * - 1
      - 0.20
+     - shared, before
      - 0.1996
      - 0.1997
      - 40.1
@@ -1163,6 +1221,16 @@ window, so it depends on the window and shows no more than the trend.
      - stable
    * - 1
      - 0.22
+     - split
+     - 0.2195
+     - 0.2196
+     - 46.9
+     - 128
+     - 50, 52
+     - stable
+   * - 1
+     - 0.22
+     - shared, before
      - 0.2195
      - 0.2196
      - 55.0
@@ -1171,6 +1239,16 @@ window, so it depends on the window and shows no more than the trend.
      - stable
    * - 1
      - 0.23
+     - split
+     - 0.2301
+     - 0.2288
+     - 66.3
+     - 386
+     - 197, 190
+     - stable
+   * - 1
+     - 0.23
+     - shared, before
      - 0.2301
      - 0.2204
      - 476.5
@@ -1179,6 +1257,16 @@ window, so it depends on the window and shows no more than the trend.
      - saturated
    * - 1
      - 0.24
+     - split
+     - 0.2392
+     - 0.2141
+     - 722.5
+     - 8,874
+     - 9,897, 23,367
+     - saturated
+   * - 1
+     - 0.24
+     - shared, before
      - 0.2392
      - 0.2004
      - 1,106
@@ -1187,6 +1275,7 @@ window, so it depends on the window and shows no more than the trend.
      - saturated
    * - 1
      - 0.25
+     - shared, before
      - 0.2512
      - 0.2026
      - 1,589
@@ -1195,6 +1284,7 @@ window, so it depends on the window and shows no more than the trend.
      - saturated
    * - 1
      - 0.26
+     - shared, before
      - 0.2608
      - 0.1886
      - 2,066
@@ -1203,6 +1293,7 @@ window, so it depends on the window and shows no more than the trend.
      - saturated
    * - 1
      - 0.28
+     - shared, before
      - 0.2798
      - 0.1858
      - 2,418
@@ -1211,6 +1302,7 @@ window, so it depends on the window and shows no more than the trend.
      - saturated
    * - 2
      - 0.20
+     - shared, before
      - 0.2005
      - 0.2006
      - 40.0
@@ -1219,6 +1311,16 @@ window, so it depends on the window and shows no more than the trend.
      - stable
    * - 2
      - 0.22
+     - split
+     - 0.2208
+     - 0.2209
+     - 48.8
+     - 150
+     - 49, 65
+     - stable
+   * - 2
+     - 0.22
+     - shared, before
      - 0.2208
      - 0.2213
      - 54.4
@@ -1227,6 +1329,16 @@ window, so it depends on the window and shows no more than the trend.
      - stable
    * - 2
      - 0.23
+     - split
+     - 0.2305
+     - 0.2247
+     - 261.3
+     - 4,417
+     - 1,750, 5,136
+     - saturated
+   * - 2
+     - 0.23
+     - shared, before
      - 0.2305
      - 0.2198
      - 337.7
@@ -1235,6 +1347,7 @@ window, so it depends on the window and shows no more than the trend.
      - saturated
    * - 2
      - 0.24
+     - shared, before
      - 0.2412
      - 0.2119
      - 745.2
@@ -1243,6 +1356,7 @@ window, so it depends on the window and shows no more than the trend.
      - saturated
    * - 2
      - 0.25
+     - shared, before
      - 0.2514
      - 0.1932
      - 1,677
@@ -1250,18 +1364,25 @@ window, so it depends on the window and shows no more than the trend.
      - 23,091, 56,467
      - saturated
 
-The highest stable load is 0.22 flit/node/cycle on both seeds, against the
-target of 0.28, which this router misses. Every lower load that was run is
-stable. At 0.23 the sources fall 4% to 5% short of the created load on both
-seeds, and their backlog at least doubles between the halves of the window.
-Past the knee the accepted load falls, from 0.220 at 0.23 to 0.186 at 0.28 on
-seed 1, so the network does not hold its peak throughput under overload.
+With split routes the highest stable load is 0.23 flit/node/cycle on seed 1
+and 0.22 on seed 2, against the target of 0.28, which the network misses.
+With shared routes it is 0.22 on both seeds. The control run
+``openloop_adaptive_shared_023`` repeats the figures of the earlier shared
+run at 0.23 on seed 1 to the last digit, so the difference comes from the
+tables alone. At 0.23 the split routes accept 99.5% of the created load on
+seed 1 with a backlog that does not grow, where the shared routes accept
+95.8%, and 97.5% on seed 2 against 95.3%, which still fails the 98% rule. At
+0.22 they lower the mean latency by about 6 cycles and the 99th percentile by
+about 90 on both seeds. At 0.24 both table sets are saturated on both seeds,
+and the split routes accept 0.214 and 0.216 against 0.200 and 0.212. The
+split routes were not run at 0.20 or above 0.24.
 
 .. list-table:: Open-loop loads, escape-only tables, patience 8
    :header-rows: 1
 
    * - Seed
      - Offered
+     - Escape routes
      - Created
      - Accepted
      - Mean latency
@@ -1270,6 +1391,16 @@ seed 1, so the network does not hold its peak throughput under overload.
      - Verdict
    * - 1
      - 0.15
+     - split
+     - 0.1508
+     - 0.1508
+     - 45.9
+     - 228
+     - 64, 48
+     - stable
+   * - 1
+     - 0.15
+     - shared, before
      - 0.1508
      - 0.1509
      - 48.4
@@ -1278,14 +1409,43 @@ seed 1, so the network does not hold its peak throughput under overload.
      - stable
    * - 1
      - 0.16
+     - split
+     - 0.1611
+     - 0.1608
+     - 97.1
+     - 1,493
+     - 565, 345
+     - stable
+   * - 1
+     - 0.16
+     - shared, before
      - 0.1611
      - 0.1590
      - 254.1
      - 5,009
      - 1,696, 2,818
      - backlog grows
+   * - 1
+     - 0.17
+     - split
+     - 0.1715
+     - 0.1645
+     - 430.5
+     - 7,416
+     - 3,344, 7,420
+     - saturated
    * - 2
      - 0.15
+     - split
+     - @S2015C
+     - @S2015A
+     - @S2015M
+     - @S2015P
+     - @S2015B
+     - @S2015V
+   * - 2
+     - 0.15
+     - shared, before
      - 0.1515
      - 0.1522
      - 108.2
@@ -1294,17 +1454,37 @@ seed 1, so the network does not hold its peak throughput under overload.
      - stable
    * - 2
      - 0.16
+     - split
+     - 0.1608
+     - 0.1609
+     - 91.1
+     - 1,214
+     - 589, 172
+     - stable
+   * - 2
+     - 0.16
+     - shared, before
      - 0.1608
      - 0.1576
      - 294.3
      - 6,104
      - 2,106, 3,504
      - backlog grows
+   * - 2
+     - 0.17
+     - split
+     - 0.1716
+     - 0.1642
+     - 552.8
+     - 8,948
+     - 5,605, 8,796
+     - saturated
 
-The escape-only figure is 0.15 on both seeds, as before the change, because
-a head with an empty mask takes escape at once. On seed 2 the load of 0.15
-is stable, but its backlog of 920 flits in the first half of the window and
-its 99th percentile of 1,665 cycles show that it lies close to the knee.
+With split routes the escape-only figure is 0.16 on both seeds, where the
+shared routes gave 0.15. At 0.16 the shared routes fall 1.3% and 2.0% short
+of the created load and their backlog grows, and the split routes accept all
+of it with a backlog that shrinks between the halves of the window. At 0.17
+the split routes are saturated on both seeds. @ESCSEED2
 
 .. list-table:: Saturation throughput, default configuration
    :header-rows: 1
@@ -1312,21 +1492,32 @@ its 99th percentile of 1,665 cycles show that it lies close to the knee.
    * - Router and tables
      - Open-loop method
      - Backlogged sources
-   * - Adaptive VC reuse on reports, balanced tables, patience 8
-     - 0.22 on seeds 1 and 2 flit/node/cycle (``openloop_adaptive_*``),
-       below the target of 0.28
+   * - Adaptive VC reuse on reports, balanced tables, split escape routes
+       (default), patience 8
+     - 0.23 on seed 1 and 0.22 on seed 2 flit/node/cycle
+       (``openloop_adaptive_*``), below the target of 0.28
+     - not measured
+   * - Escape-only tables, split escape routes (default), patience 8
+     - 0.16 on seeds 1 and 2 (``openloop_escape_*``)
+     - not measured
+   * - Adaptive VC reuse on reports, balanced tables, shared escape routes,
+       patience 8
+     - 0.22 on seeds 1 and 2 (``openloop_adaptive_shared_023`` and the
+       shared rows above)
      - 0.176 (``saturation_adaptive``, fails against 0.28)
-   * - Adaptive VC reuse on reports, balanced tables, patience 16
+   * - Adaptive VC reuse on reports, balanced tables, shared escape routes,
+       patience 16
      - 0.22 on seeds 1 and 2 (``openloop_patience_16*``,
        ``openloop_knee_patience_16*``)
      - 0.187 (``saturation_adaptive_patience_16``, fails against 0.28)
-   * - Adaptive VC reuse on reports, balanced tables, patience 4
+   * - Adaptive VC reuse on reports, balanced tables, shared escape routes,
+       patience 4
      - 0.22 on seed 1 (``saturation_openloop_adaptive``, fails against
        0.28)
      - not measured
-   * - Escape-only tables, router with reuse
-     - 0.15 on seeds 1 and 2 with patience 8 (``openloop_escape_*``), 0.15
-       on seed 1 with patience 4 (``saturation_openloop_escape``)
+   * - Escape-only tables, shared escape routes, router with reuse
+     - 0.15 on seeds 1 and 2 with patience 8, 0.15 on seed 1 with patience 4
+       (``saturation_openloop_escape``)
      - 0.118 (``saturation_escape``, patience 8)
    * - Before reuse, balanced tables and pseudo-random tie, immediate
        fall-back, patience 4
@@ -1336,6 +1527,12 @@ its 99th percentile of 1,665 cycles show that it lies close to the knee.
      - 0.18 (``saturation_openloop_adaptive``)
      - 0.150 (``saturation_adaptive``)
 
+The backlogged tests and the full sweeps (``saturation_adaptive``,
+``saturation_adaptive_patience_16``, ``saturation_escape``,
+``saturation_openloop_adaptive``, ``saturation_openloop_escape``) were not
+run on the split routes, so every figure of theirs in this section was taken
+with shared routes, and the same holds for the patience sweep below.
+
 The rows before reuse were measured by the full sweeps of the tests
 ``saturation_openloop_adaptive`` and ``saturation_openloop_escape``, which
 run without ``+patience`` and so with the harness default of 4. The
@@ -1344,8 +1541,8 @@ backlogged figures with reuse come from ``saturation_adaptive`` and
 ``saturation_adaptive_patience_16``. The backlogged escape-only figure is the
 same as before the change.
 
-Both full sweeps were also run on the router with reuse, with the plusargs of
-their lines and so with patience 4. The adaptive sweep gives 0.22 as the
+Both full sweeps were also run on the router with reuse and shared routes,
+with the plusargs of their lines and so with patience 4. The adaptive sweep gives 0.22 as the
 single loads do, and fails against the target. The fine loads of a sweep draw
 other traffic than the single loads of the same offered load, because the
 generator is not reseeded between loads.
@@ -1549,10 +1746,12 @@ escape-only tables lose about a quarter of their peak between 0.16 and 0.40.
 Escape patience
 ^^^^^^^^^^^^^^^
 
-The patience was swept on seed 1 at the knee (0.22) and one step above it
-(0.23) with the tests ``openloop_patience_*`` and
+The patience was swept with shared routes on seed 1 at the knee (0.22) and
+one step above it (0.23) with the tests ``openloop_patience_*`` and
 ``openloop_knee_patience_*``. The runs with patience 8 are
-``openloop_adaptive_022`` and ``openloop_adaptive_023``. Every run at one
+``openloop_adaptive_shared_022`` and ``openloop_adaptive_shared_023``, whose
+figures were taken by the lines ``openloop_adaptive_022`` and
+``openloop_adaptive_023`` before the split. Every run at one
 load draws the same traffic, so the figures differ by the patience alone.
 The fall-back share counts the adaptive packets ejected in the window that
 took an escape VC somewhere. The reuse share counts the adaptive heads on
@@ -1637,7 +1836,7 @@ inverse of its busiest link, with no packet falling back to escape.
      - 0.789
      - 4.42 (0.226)
      - 3.02 (0.331)
-     - 3.76 (0.266)
+     - 3.62 (0.276), 3.76 (0.266) with shared routes
    * - ``graph_activation_hotspot.txt``, default configuration
      - shortest-path
      - 1.000
@@ -1658,21 +1857,26 @@ inverse of its busiest link, with no packet falling back to escape.
      - 3.00 (0.333)
    * - ``graph_small_cross.txt``, small configuration
      - balanced
-     - 0.821
+     - 0.857 (0.821 with shared routes)
      - 2.00 (0.500)
      - 2.00 (0.500)
-     - 3.00 (0.333)
+     - 2.33 (0.429), 3.00 (0.333) with shared routes
 
-For the default tables the builder removes 711 mask ports, 38 of them to
-trim three-port masks, and leaves 1,775 one-port and 1,305 two-port entries.
-The escape routes of the all-to-all graph are the
-same as before, because they were already refined on uniform traffic. The
-refinement finds no acyclic move that lowers their busiest link of 3.76, and
-allowing routes up to four or six hops longer than the shortest path did not
-lower it either. For the
-hotspot graph the second refinement on its own demand lowers the busiest
-escape link from 8.00 to 7.00 with two moved next hops. The all-to-all
-graph of the small configuration has no port to remove.
+The escape column is the busiest link of the sum of both classes with every
+packet on its escape route. The rows with shortest-path masks were taken
+with shared routes, and the other graphs keep the shared routes because the
+split ones are no lighter. For the default tables the builder removes 711
+mask ports, 38 of them to trim three-port masks, and leaves 1,775 one-port
+and 1,305 two-port entries. The split escape routes leave the masks and both
+mask predictions unchanged. The shared refinement finds no acyclic move that
+lowers its busiest link of 3.76, and allowing routes up to four or six hops
+longer than the shortest path did not lower it either. Only splitting the
+classes does. For the hotspot graph the second refinement on its own demand
+lowers the busiest escape link from 8.00 to 7.00 with two moved next hops.
+The all-to-all graph of the small configuration has no port to remove, and
+its split routes lower the busiest escape link of the sum from 2.82 to 2.18.
+The degree of adaptiveness counts a switch to the escape route of the flow's
+class, which is why the small cross graph gains with split routes.
 
 Three tie rules were measured with the balanced tables on copies of the
 router, which never ship, by the open-loop test with ``+instrument`` and
@@ -1723,65 +1927,99 @@ Saturation analysis
 ~~~~~~~~~~~~~~~~~~~
 
 Reusing an adaptive VC on a router link once its head has been reported
-allocated downstream raises the open-loop figure from 0.19 and 0.20 to 0.22
+allocated downstream raised the open-loop figure from 0.19 and 0.20 to 0.22
 on both seeds, and the backlogged figure is 0.176, where 0.150 was measured
-before the change with shortest-path masks. It halves the share of
-packets that fall back near the knee. The figures below come from the link
-monitor in the open-loop test with ``+instrument`` and seed 1. The figures
-before reuse come from the same single load of 0.20 run on the router before
-the change, with its patience of 4 and its immediate fall-back when no
-adaptive VC was grantable.
+before the change with shortest-path masks. It halved the share of packets
+that fall back near the knee. Giving each class its own escape routes then
+raised the figure on seed 1 to 0.23 and left seed 2 at 0.22. The figures
+below come from the link monitor in the open-loop test with ``+instrument``.
+The figures before reuse come from the same single load of 0.20 run on the
+router before the change, with its patience of 4 and its immediate fall-back
+when no adaptive VC was grantable.
 
-.. list-table:: Escape use and adaptive VC reuse by load, seed 1, patience 8
+.. list-table:: Escape use and adaptive VC reuse by load, patience 8
    :header-rows: 1
 
-   * - Load
+   * - Load, seed and escape routes
      - Adaptive packets that fell back
      - Fall-backs at the source router
      - Heads on escape VCs, router links
      - Adaptive heads that reused a VC before its last credit
-   * - 0.20, before reuse
+   * - 0.20, seed 1, before reuse
      - 59.0%
      - 31.7%
      - 47.5%
      - 0.1%
-   * - 0.22
+   * - 0.22, seed 1, shared
      - 29.4%
      - 21.4%
      - 23.1%
      - 32.3%
-   * - 0.23
+   * - 0.22, seed 1, split
+     - 27.1%
+     - 21.0%
+     - 21.1%
+     - not derived
+   * - 0.22, seed 2, split
+     - 27.8%
+     - 21.4%
+     - 22.0%
+     - not derived
+   * - 0.23, seed 1, shared
      - 39.5%
      - 23.2%
      - 31.4%
      - 38.8%
-   * - 0.24
+   * - 0.23, seed 1, split
+     - 33.9%
+     - 22.8%
+     - 26.7%
+     - not derived
+   * - 0.23, seed 2, split
+     - 38.9%
+     - 22.6%
+     - 30.9%
+     - not derived
+   * - 0.24, seed 1, shared
      - 50.0%
      - 25.6%
      - 40.5%
      - 47.0%
-   * - 0.26
+   * - 0.24, seed 1, split
+     - 45.8%
+     - 24.8%
+     - 36.5%
+     - not derived
+   * - 0.26, seed 1, shared
      - 56.3%
      - 26.9%
      - 45.7%
      - 53.6%
-   * - 0.28
+   * - 0.28, seed 1, shared
      - 58.0%
      - 27.5%
      - 47.0%
      - 55.5%
 
-The fall-back share on seed 2 is the same within 0.2 points at 0.22 and 0.23.
-Below the knee the reports keep most packets on their adaptive routes, and
-the reuse share shows that a third of the adaptive heads now take a VC that
-the rule before the change would have held back. Past the knee the share
-that falls back climbs to the level of the router before reuse. Once the
-backlog grows, heads wait out the patience behind adaptive VCs that stay
-held, fall back, and load the escape routes, whose busiest link carries 3.76
-per flit/node/cycle against 3.02 for the even split. The accepted load then
-falls, as the open-loop table shows.
+The shared rows of seed 1 were taken before the split by the lines
+``openloop_adaptive_022`` to ``028``, and the one at 0.23 was taken again by
+``openloop_adaptive_shared_023`` with the same figures. The fall-back share
+with shared routes on seed 2 is the same within 0.2 points at 0.22 and 0.23.
+The reuse share of the split runs was not derived. Below the knee the reports
+keep most packets on their adaptive routes. Past the knee the share that
+falls back climbs to the level of the router before reuse. Once the backlog
+grows, heads wait out the patience behind adaptive VCs that stay held, fall
+back, and load the escape routes. The busiest escape link of the sum of both
+classes carries 3.76 per flit/node/cycle with shared routes and 3.62 with
+split routes, against 3.02 for the even split. With split routes the network
+reaches about 0.01 further before this happens on seed 1, and 2 to 5 points
+fewer packets fall back at each load. The accepted load then falls, as the
+open-loop table shows.
 
-.. list-table:: Predicted and measured load of the busiest links at 0.22, seed 1 (flits per cycle)
+The table below was taken with shared routes, from ``openloop_adaptive_022``
+before the split.
+
+.. list-table:: Predicted and measured load of the busiest links at 0.22, seed 1, shared routes (flits per cycle)
    :header-rows: 1
 
    * - Link
@@ -1863,6 +2101,19 @@ these VCs, one of each kind per class, rather than to the links, as the
 constraint at 0.22, which it shows but does not prove. A longer patience
 trades escape use for waiting and moves the load at which the backlog
 starts to grow by less than 0.01 (Escape patience).
+
+With split routes the six busiest links at 0.22 on seed 1 carry 0.703 to
+0.759 flit per cycle, with their adaptive VCs busy 67% to 78% and their
+escape VCs 45% to 59%, and on seed 2 0.695 to 0.760. The lighter escape
+routes therefore unload the busiest links by about 0.02 to 0.03 flit per
+cycle. At 0.23 on seed 2, where the split routes still saturate, the request
+escape VC of the six busiest links is busy 84% to 96% of the cycles and the
+response escape VC only 58% to 73%. The model gives each class 1.70 to 1.87
+per flit/node/cycle on these links with every packet on escape, so it does
+not predict this difference, and the request escape VC is the first to fill.
+The busiest
+escape link of each class stays at 1.882 per flit/node/cycle, the same as
+with shared routes, because the split refinement may not raise it.
 
 Two figures of the link monitor are not given for this router. Its
 allocation-loss estimate still takes an adaptive VC on a router link as
