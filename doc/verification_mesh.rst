@@ -1372,8 +1372,8 @@ run at 0.23 on seed 1 to the last digit, so the difference comes from the
 tables alone. At 0.23 the split routes accept 99.5% of the created load on
 seed 1 with a backlog that does not grow, where the shared routes accept
 95.8%, and 97.5% on seed 2 against 95.3%, which still fails the 98% rule. At
-0.22 they lower the mean latency by about 6 cycles and the 99th percentile by
-about 90 on both seeds. At 0.24 both table sets are saturated on both seeds,
+0.22 they lower the mean latency by 6 to 8 cycles and the 99th percentile by
+88 to 107 cycles. At 0.24 both table sets are saturated on both seeds,
 and the split routes accept 0.214 and 0.216 against 0.200 and 0.212. The
 split routes were not run at 0.20 or above 0.24.
 
@@ -1437,12 +1437,12 @@ split routes were not run at 0.20 or above 0.24.
    * - 2
      - 0.15
      - split
-     - @S2015C
-     - @S2015A
-     - @S2015M
-     - @S2015P
-     - @S2015B
-     - @S2015V
+     - 0.1515
+     - 0.1514
+     - 46.1
+     - 209
+     - 50, 50
+     - stable
    * - 2
      - 0.15
      - shared, before
@@ -1484,7 +1484,10 @@ With split routes the escape-only figure is 0.16 on both seeds, where the
 shared routes gave 0.15. At 0.16 the shared routes fall 1.3% and 2.0% short
 of the created load and their backlog grows, and the split routes accept all
 of it with a backlog that shrinks between the halves of the window. At 0.17
-the split routes are saturated on both seeds. @ESCSEED2
+the split routes are saturated on both seeds.
+At 0.15 the split routes lower the 99th percentile on seed 2 from 1,665 to
+209 cycles, and the backlog of the first half of the window from 920 to 50
+flits.
 
 .. list-table:: Saturation throughput, default configuration
    :header-rows: 1
