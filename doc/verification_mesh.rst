@@ -1366,10 +1366,11 @@ router, by the lines that now run split tables.
 
 With split routes the highest stable load is 0.23 flit/node/cycle on seed 1
 and 0.22 on seed 2, against the target of 0.28, which the network misses.
-With shared routes it is 0.22 on both seeds. The control run
-``openloop_adaptive_shared_023`` repeats the figures of the earlier shared
-run at 0.23 on seed 1 to the last digit, so the difference comes from the
-tables alone. At 0.23 the split routes accept 99.5% of the created load on
+With shared routes it is 0.22 on both seeds. The control runs
+``openloop_adaptive_shared_023`` and ``openloop_adaptive_shared_seed2_023``,
+and ``openloop_escape_shared_016`` for escape-only tables, repeat the figures
+of the earlier shared runs to the last digit, so the differences come from
+the tables alone. At 0.23 the split routes accept 99.5% of the created load on
 seed 1 with a backlog that does not grow, where the shared routes accept
 95.8%, and 97.5% on seed 2 against 95.3%, which still fails the 98% rule. At
 0.22 they lower the mean latency by 6 to 8 cycles and the 99th percentile by
