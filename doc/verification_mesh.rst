@@ -1347,6 +1347,15 @@ router, by the lines that now run split tables.
      - saturated
    * - 2
      - 0.24
+     - split
+     - 0.2412
+     - 0.2158
+     - 764.2
+     - 7,145
+     - 6,599, 21,180
+     - saturated
+   * - 2
+     - 0.24
      - shared, before
      - 0.2412
      - 0.2119
