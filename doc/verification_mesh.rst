@@ -142,18 +142,19 @@ busiest link can no longer be relieved. These are the shared routes.
 Each class has its own escape VCs and its own escape port in every entry, and
 its dependency graph only needs to be acyclic on its own. The builder
 therefore gives the response class routes of its own where that lowers the
-busiest link of the summed load of both classes. The request class keeps the
-shared routes. For the response class it tries two seeds and keeps the one
-with the lighter sum:
+busiest link of the summed load of both classes. The request class starts
+from the shared routes. For the response class the builder tries two seeds
+and keeps the one with the lighter sum:
 
 - the image of the request routes under each mirror of the mesh (north to
-  south, east to west, or both) that maps every live router and every tile
-  onto one, which is acyclic and as long as the original;
+  south, east to west, or both) that maps every live router onto a live
+  router and every tile onto a tile, which is acyclic and as long as the
+  original;
 - trees built again from every root on top of the request load, followed by
   the growing passes above with the same load underneath.
 
 The refinement then runs again on the summed load, and a move now changes the
-next hop of one class only. It must keep that class's dependency graph
+next hop of one class only, in either class. It must keep that class's dependency graph
 acyclic, and it must keep every link of that class at or below the busiest
 link of either class at the start of the refinement, so no link of a class
 carries more than the busiest class link of the shared routes. Other links
