@@ -171,6 +171,12 @@ their mirror image from (7,7). The split refinement moves 39 next hops, and
 the busiest link of the sum drops from 3.764 to 3.618 per flit/node/cycle
 while the busiest link of each class stays at 1.882. The mean route of each
 class grows from 5.949 to 5.962 hops, against 5.523 for the shortest paths.
+The express measurement (``make measure``, ``mesh_default`` tests
+``express_bound`` to ``express_bound_seed4``) keeps every packet within
+3h+16 on the split routes, with worst margins of 2, 3, 2 and 3 cycles on
+seeds 9 to 12. With ``+escape_routes=shared`` (``express_bound_shared`` and
+``express_bound_shared_seed2``) seeds 9 and 10 keep 3 and 4 cycles, so the
+split costs one cycle of express margin there.
 
 You can call ``cld_model_split_classes(0)`` before ``cld_model_build`` to get
 the shared routes, which the mesh testbench does with
