@@ -174,9 +174,10 @@ class grows from 5.949 to 5.962 hops, against 5.523 for the shortest paths.
 The express measurement (``make measure``, ``mesh_default`` tests
 ``express_bound`` to ``express_bound_seed4``) keeps every packet within
 3h+16 on the split routes, with worst margins of 2, 3, 2 and 3 cycles on
-seeds 9 to 12. With ``+escape_routes=shared`` (``express_bound_shared`` and
-``express_bound_shared_seed2``) seeds 9 and 10 keep 3 and 4 cycles, so the
-split costs one cycle of express margin there.
+seeds 9 to 12. With ``+escape_routes=shared`` (``express_bound_shared`` to
+``express_bound_shared_seed4``) the same seeds keep 3, 4, 4 and 2 cycles, so
+the split costs one or two cycles of express margin on three seeds and gains
+one on the fourth.
 
 You can call ``cld_model_split_classes(0)`` before ``cld_model_build`` to get
 the shared routes, which the mesh testbench does with
