@@ -21,6 +21,7 @@ module cld_mesh_harness
   bit enabled;
   string test_name;
   string tables;
+  string escape_routes;
   string graph;
   int seed;
   int packet_limit;
@@ -182,6 +183,7 @@ module cld_mesh_harness
     enabled = selected == NAME;
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero_load";
     if (!$value$plusargs("tables=%s", tables)) tables = "adaptive";
+    if (!$value$plusargs("escape_routes=%s", escape_routes)) escape_routes = "split";
     if (!$value$plusargs("graph=%s", graph)) graph = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("packets=%d", packet_limit)) packet_limit = 2000;
@@ -233,7 +235,7 @@ module cld_mesh_harness
     packet.cls = cls;
     packet.kind = kind;
     packet.length = length;
-    packet.hops = cld_model_route_length(packet.src_node, packet.dst_node);
+    packet.hops = cld_model_route_length(packet.src_node, packet.dst_node, cls);
     packet.create_cycle = cycle;
     packet.inject_cycle = -1;
     packet.eject_cycle = -1;
@@ -789,12 +791,13 @@ module cld_mesh_harness
     end
   endtask
 
-  // Routers that a packet of this kind can reach on its way to a node. An
-  // adaptive head in an empty network always finds a port of a non-empty
-  // mask, so it leaves the mask only where the mask is empty, and from then
-  // on it follows escape ports. Escape and express packets follow escape
-  // ports only.
-  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node, int kind);
+  // Routers that a packet of this class and kind can reach on its way to a
+  // node. An adaptive head in an empty network always finds a port of a
+  // non-empty mask, so it leaves the mask only where the mask is empty, and
+  // from then on it follows the escape ports of its class. Escape and express
+  // packets follow those escape ports only.
+  function automatic logic [MaxNodes-1:0] route_routers(int src_node, int dst_node, int cls,
+                                                        int kind);
     logic [MaxNodes-1:0] reached = '0;
     int frontier[$];
     bit on_escape[$];
@@ -810,7 +813,7 @@ module cld_mesh_harness
       if (!escape) ports = cld_model_adaptive_mask(node, dst_node);
       if (ports == 0) begin
         escape = 1'b1;
-        escape_port = cld_model_escape_port(node, dst_node);
+        escape_port = cld_model_escape_port(node, dst_node, cls);
         if (escape_port >= 0 && escape_port < NumDirs) ports = 1 << escape_port;
       end
       for (int dir = 0; dir < NumDirs; dir++) begin
@@ -827,7 +830,16 @@ module cld_mesh_harness
   // Single-flit routes waiting for send_routes
   int route_src [$];
   int route_dst [$];
+  int route_cls [$];
   int route_kind[$];
+
+  // Queue one single-flit route
+  function automatic void add_route(int src, int dst, int cls, int kind);
+    route_src.push_back(src);
+    route_dst.push_back(dst);
+    route_cls.push_back(cls);
+    route_kind.push_back(kind);
+  endfunction
 
   // Send the listed routes at zero load. A route starts, in list order, once
   // none of the routers it can reach is in use by another route. Its routers
@@ -854,7 +866,7 @@ module cld_mesh_harness
     foreach (route_src[i]) begin
       int src_node = endpoint_node[route_src[i]];
       int dst_node = endpoint_node[route_dst[i]];
-      routers.push_back(route_routers(src_node, dst_node, route_kind[i]));
+      routers.push_back(route_routers(src_node, dst_node, route_cls[i], route_kind[i]));
       waiting.push_back(i);
     end
 
@@ -893,8 +905,7 @@ module cld_mesh_harness
           if ((routers[r] & busy) == '0) begin
             cld_packet packet;
             busy |= routers[r];
-            packet = new_packet(route_src[r], route_dst[r], is_tile(route_src[r]) ? 0 : 1,
-                                route_kind[r], 1);
+            packet = new_packet(route_src[r], route_dst[r], route_cls[r], route_kind[r], 1);
             flight.push_back(packet);
             flight_route.push_back(r);
             flight_start.push_back(step);
@@ -917,6 +928,7 @@ module cld_mesh_harness
     end
     route_src.delete();
     route_dst.delete();
+    route_cls.delete();
     route_kind.delete();
     $display("%s: %0d routes sent in %0d cycles", test_name, sent, step);
   endtask
@@ -925,14 +937,15 @@ module cld_mesh_harness
     int kind = tables == "escape" ? KindEscape : KindAdaptive;
     if (test_name == "zero_load_express") kind = KindExpress;
 
-    // Walk the endpoint pairs in one loop, which Verilator does not unroll
+    // Walk the endpoint pairs in one loop, which Verilator does not unroll. A
+    // tile pair runs in both classes, because each class has its own escape
+    // routes.
     for (int pair = 0; pair < Endpoints * Endpoints; pair++) begin
       int src = pair / Endpoints;
       int dst = pair % Endpoints;
       if (src == dst || !is_tile(src) && !is_tile(dst)) continue;
-      route_src.push_back(src);
-      route_dst.push_back(dst);
-      route_kind.push_back(kind);
+      add_route(src, dst, is_tile(src) ? 0 : 1, kind);
+      if (is_tile(src) && is_tile(dst)) add_route(src, dst, 1, kind);
     end
     send_routes();
     $display("%s: %0d routes, worst margin to 3h+4 is %0d cycles", test_name, packets.size(),
@@ -965,12 +978,8 @@ module cld_mesh_harness
       end
       if (!crosses) continue;
       found++;
-      route_src.push_back(src);
-      route_dst.push_back(dst);
-      route_kind.push_back(KindAdaptive);
-      route_src.push_back(src);
-      route_dst.push_back(dst);
-      route_kind.push_back(KindEscape);
+      add_route(src, dst, is_tile(src) ? 0 : 1, KindAdaptive);
+      add_route(src, dst, is_tile(src) ? 0 : 1, KindEscape);
     end
     send_routes();
     if (found == 0) fail("no route in this configuration crosses a region");
@@ -978,60 +987,72 @@ module cld_mesh_harness
              worst_margin);
   endtask
 
-  // Block an adaptive link beside a region and expect a later packet to escape around it
-  task automatic run_corner_fallback();
+  // Block an adaptive link beside a region and expect a later packet of one
+  // class to escape around it. The search prefers a corner where the two
+  // classes leave on different escape ports, so the probe must take its own.
+  task automatic corner_fallback_round(int cls);
     int corner = -1;
     int port = -1;
     int target_node = -1;
     int next_node;
     int feeder;
     cld_packet probe;
-    for (int c = 0; c < Nodes && corner < 0; c++) begin
-      if (!node_live(CFG, c) || cld_model_port_region(c) == 0) continue;
-      for (int p = 0; p < NumDirs && corner < 0; p++) begin
-        next_node = cld_model_neighbour(c, p);
-        feeder = cld_model_neighbour(c, (p + 2) % NumDirs);
-        if (next_node < 0 || feeder < 0 || !node_live(CFG, next_node) || !node_live(CFG, feeder))
-          continue;
-        for (int d = 0; d < Nodes && corner < 0; d++) begin
-          int escape_port = cld_model_escape_port(c, d);
-          if (!node_live(CFG, d) || d == c || cld_model_adaptive_mask(c, d) != 1 << p) continue;
-          if (escape_port == p || escape_port >= NumDirs) continue;
-          corner = c;
-          port = p;
-          target_node = d;
+    for (int pass = 0; pass < 2 && corner < 0; pass++) begin
+      for (int c = 0; c < Nodes && corner < 0; c++) begin
+        if (!node_live(CFG, c) || cld_model_port_region(c) == 0) continue;
+        for (int p = 0; p < NumDirs && corner < 0; p++) begin
+          next_node = cld_model_neighbour(c, p);
+          feeder = cld_model_neighbour(c, (p + 2) % NumDirs);
+          if (next_node < 0 || feeder < 0 || !node_live(CFG, next_node) || !node_live(CFG, feeder))
+            continue;
+          for (int d = 0; d < Nodes && corner < 0; d++) begin
+            int escape_port = cld_model_escape_port(c, d, cls);
+            int other_port = cld_model_escape_port(c, d, 1 - cls);
+            if (!node_live(CFG, d) || d == c || cld_model_adaptive_mask(c, d) != 1 << p) continue;
+            if (escape_port == p || escape_port >= NumDirs) continue;
+            if (pass == 0 && escape_port == other_port) continue;
+            corner = c;
+            port = p;
+            target_node = d;
+          end
         end
       end
     end
     if (corner < 0) begin
-      fail("no region corner where the adaptive and escape ports differ");
+      fail($sformatf("no region corner where the adaptive and class %0d escape ports differ", cls));
       return;
     end
     next_node = cld_model_neighbour(corner, port);
     feeder = cld_model_neighbour(corner, (port + 2) % NumDirs);
-    $display("%s: corner router %0d, adaptive port %0d blocked at router %0d, probe to node %0d",
-             test_name, corner, port, next_node, target_node);
+    $display("%s: class %0d, corner router %0d, adaptive port %0d blocked at router %0d",
+             test_name, cls, corner, port, next_node);
+    $display("%s: probe to node %0d, request escape port %0d, response escape port %0d",
+             test_name, target_node, cld_model_escape_port(corner, target_node, 0),
+             cld_model_escape_port(corner, target_node, 1));
 
-    // Fill the adaptive channel towards the held tile
+    // Fill the adaptive channel of the class towards the held tile
     sink_hold[node_tile(CFG, next_node)] = 1'b1;
     repeat (2) begin
-      void'(new_packet(node_tile(CFG, feeder), node_tile(CFG, next_node), 0, KindAdaptive, 5));
+      void'(new_packet(node_tile(CFG, feeder), node_tile(CFG, next_node), cls, KindAdaptive, 5));
     end
     repeat (40) @(posedge clk);
 
     // Send the probe, which may only take the escape port
-    probe = new_packet(node_tile(CFG, corner), node_tile(CFG, target_node), 0, KindAdaptive, 1);
+    probe = new_packet(node_tile(CFG, corner), node_tile(CFG, target_node), cls, KindAdaptive, 1);
     repeat (200) begin
       @(posedge clk);
       if (probe.delivered) break;
     end
-    if (!probe.delivered) fail("probe did not fall back to the escape port");
+    if (!probe.delivered) fail($sformatf("class %0d probe did not fall back to the escape port", cls));
     else
-      $display(
-          "%s: probe delivered in %0d cycles", test_name, probe.eject_cycle - probe.inject_cycle
-      );
+      $display("%s: class %0d probe delivered in %0d cycles", test_name, cls,
+               probe.eject_cycle - probe.inject_cycle);
     sink_hold[node_tile(CFG, next_node)] = 1'b0;
     wait_delivered(2000);
+  endtask
+
+  task automatic run_corner_fallback();
+    for (int cls = 0; cls < NumClasses; cls++) corner_fallback_round(cls);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1689,6 +1710,10 @@ module cld_mesh_harness
     if (graph == "") status = cld_model_graph_all_to_all();
     else status = cld_model_graph_load(graph);
     if (status <= 0) fail($sformatf("communication graph %s gave no flows", graph));
+    if (escape_routes != "split" && escape_routes != "shared") begin
+      fail($sformatf("unknown escape routes %s", escape_routes));
+    end
+    cld_model_split_classes(escape_routes == "split" ? 1 : 0);
     status = cld_model_build(tables == "escape" ? 0 : 1);
     if (status != 0) fail($sformatf("model found %0d faults in its tables", status));
     cld_model_report();
@@ -1714,7 +1739,8 @@ module cld_mesh_harness
     for (int n = 0; n < Nodes; n++) begin
       if (!node_live(CFG, n)) continue;
       for (int d = 0; d < Nodes; d++) begin
-        u_monitor.set_route(n, d, route_mask(n, d), cld_model_escape_port(n, d));
+        u_monitor.set_route(n, d, route_mask(n, d), cld_model_escape_port(n, d, 0),
+                            cld_model_escape_port(n, d, 1));
       end
     end
 
