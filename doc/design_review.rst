@@ -30,6 +30,9 @@ on a router link be granted again before all its credits are back, on
 allocation reports from the downstream router. Findings U5 onward came from
 a second review of the specification of that change, with the requirements
 and the specification and no RTL.
+Findings E1 to E6 came from a review of escape routes that differ between
+the two classes in the reference model's table builder, made with the
+requirements, the specification and the proposal, and no code.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -548,3 +551,59 @@ and the specification and no RTL.
        the rule (``make model``), which grants adaptive VCs only with a
        credit (``reuse``) and deadlocks without the condition
        (``reuse_tail``, ``reuse_long``)
+   * - E1
+     - The 8x8 memory top-level tests load only the table entries on the
+       routes they use, each with both valid bits from the model. With split
+       routes a response route to tile (1,3) passes (2,2) and loads its entry
+       there, with a request valid bit for a request route that was never
+       loaded. A read from (2,2) to the west access point at (1,3) is then
+       injected instead of getting DECERR, and it is sunk at (1,2).
+     - medium
+     - The loader keeps each class's valid bit only where a route of that
+       class was walked through the entry. Routes are destination based, so
+       the whole suffix of a walked route is loaded.
+     - Every ``top`` test. A directed test of this case was not written.
+   * - E2
+     - The model's busiest link of the sum drops 3.9% (3.764 to 3.618) with
+       split routes, which alone would move the knee by about 0.004, below
+       the 0.01 step of the measurement, while every response express route
+       changes.
+     - medium
+     - Split tables become the default only if the open-loop figure is not
+       lower on seeds 1 and 2, all four express seeds meet 3h+16, and the
+       zero-load test and the CI lists pass. The rule was met (0.23 and 0.22
+       against 0.22 and 0.22, margins 2, 3, 2 and 3 cycles).
+     - ``make measure``, ``mesh_default/openloop_adaptive_*`` and
+       ``openloop_adaptive_shared_*``, ``express_bound*``
+   * - E3
+     - Every table loaded so far had equal request and response escape
+       ports, so no test or proof told the two fields apart.
+     - medium
+     - The small configuration and the 3x3 proof tables now split (52 and 20
+       entries differ) and the model reports the count. A planted fault that
+       swaps the class in the lookahead read and a cover point for two
+       different escape ports were not added.
+     - The CI mesh list and the 3x3 mesh proof on split tables
+   * - E4
+     - The corner fall-back test sends request probes only, so a response
+       that falls back through a different port at the same corner is never
+       forced.
+     - low
+     - The test runs one round per class, at a corner where the class's
+       escape port differs from the other class's where there is one.
+     - ``mesh_default/corner_fallback``, ``mesh/small_corner_fallback``
+   * - E5
+     - Seven places read the escape port without a class, among them the
+       monitor's arbitration-bound check, which would then fail a correct
+       router under overload.
+     - low
+     - Every read of the escape port in the testbenches and the monitor takes
+       the packet's class.
+     - The CI mesh and top-level lists with the monitor
+   * - E6
+     - Several documents still state the shared-route rule, and the rules that
+       table contents must keep are not given where software can find them.
+     - low
+     - :doc:`router` states deadlock freedom per class and
+       :doc:`registers` gives the table rules.
+     - Reading of the documents

@@ -1247,7 +1247,10 @@ packet, the index of its source endpoint and a tracking mark.
 
 The routing tables are the all-to-all tables that the reference model builds
 for this configuration, escape-only and adaptive. The escape ports are the
-same in both, and the adaptive tables add the adaptive masks.
+same in both, and the adaptive tables add the adaptive masks. The request
+and response classes have their own escape routes, which differ in 20
+entries, so the proof covers heads of the two classes leaving one router on
+different escape ports.
 ``cld_mesh_tables.c`` links the model's topology and table builder, checks
 the tables as the model does, and writes them to
 ``cld_mesh_formal_tables_pkg.sv``, a generated file committed with its
@@ -1368,7 +1371,10 @@ Results
      - All properties hold for 6 steps from reset, with either table set
 
 With the report checks in the harness, the proof, the link task and both
-harness simulations pass. In one run of the mesh folder alone
+harness simulations pass. With the per-class escape routes of the
+regenerated tables, one run of the mesh folder alone (``FORMAL_JOBS=1``) took
+535 s of processor time for the proof and 162 s for the simulation, and both
+pass. In an earlier run of the mesh folder alone
 (``FORMAL_FOLDERS=dv/formal_mesh BUILD_ROOT=build FORMAL_JOBS=1
 dv/formal/run.sh``) on a machine loaded to about twice its cores, which took
 1,267 s, the results were these.

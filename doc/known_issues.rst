@@ -21,26 +21,36 @@ Failing tests
 Missed targets
 --------------
 
-- Saturation on the default configuration is 0.22 flit per node per cycle
-  on seeds 1 and 2 with adaptive tables and 0.15 with escape-only tables, by
-  the open-loop method, against the target of 0.28. The figures come from
-  single loads of ``make measure`` (``mesh_default`` tests
-  ``openloop_adaptive_*`` and ``openloop_escape_*`` with ``+patience=8``),
-  and the full sweep ``saturation_openloop_adaptive`` (marked ``xfail``)
-  gives the same 0.22. With backlogged sources the figures are 0.176
-  (``saturation_adaptive``, marked ``xfail``), 0.187 with patience 16
-  (``saturation_adaptive_patience_16``, marked ``xfail``) and 0.118
-  (``saturation_escape``). Reusing an adaptive VC on a router link once its
-  head has been reported allocated downstream raised the open-loop figure
-  from 0.19 and 0.20 and halved the share of adaptive packets that fall back
-  near the knee (59.0% at 0.20 before, 29.4% at 0.22 after). Past the knee
-  the share climbs back to 58% at 0.28 and the accepted load falls to 0.186.
-  At the knee the busiest links carry 0.73 to 0.78 flit per cycle while their
-  one adaptive and one escape VC per class are busy 48% to 82% of the
-  cycles. Every patience from 4 to 16 gives the same figure, and 16 comes
-  closest to stable at 0.23, so it is the reset value. Escape routes that
-  differ between the two classes have not been tried. The analysis is in
-  :doc:`verification_mesh` (Saturation analysis).
+- Saturation on the default configuration is 0.23 flit per node per cycle on
+  seed 1 and 0.22 on seed 2 with adaptive tables, and 0.16 on both seeds with
+  escape-only tables, by the open-loop method, against the target of 0.28.
+  The figures come from single loads of ``make measure`` (``mesh_default``
+  tests ``openloop_adaptive_*`` and ``openloop_escape_*`` with
+  ``+patience=8``) on the default tables, which give each class its own
+  escape routes. With the escape routes shared by both classes
+  (``+escape_routes=shared``) the figures are 0.22 and 0.15 on both seeds.
+  The split lowers the model's busiest escape link of both classes from 3.76
+  to 3.62 per flit/node/cycle and the share of adaptive packets that fall
+  back at 0.23 on seed 1 from 39.5% to 33.9%. At 0.23 on seed 2, which still
+  saturates, the request escape VC of the busiest links is busy 84% to 96% of
+  the cycles and the response escape VC 58% to 73%, which the model does not
+  predict. The backlogged tests and the full sweeps were measured with shared
+  routes only: 0.176 (``saturation_adaptive``, marked ``xfail``), 0.187 with
+  patience 16 (``saturation_adaptive_patience_16``, marked ``xfail``), 0.118
+  (``saturation_escape``) and 0.22 (``saturation_openloop_adaptive``, marked
+  ``xfail``). Reusing an adaptive VC on a router link once its head has been
+  reported allocated downstream raised the open-loop figure from 0.19 and
+  0.20 and halved the share of adaptive packets that fall back near the
+  knee. Every patience from 4 to 16 gave the same figure with shared routes,
+  and 16 came closest to stable at 0.23, so it is the reset value. With
+  shared routes at 0.22 on seed 1 the link monitor counts an allocation loss
+  of 3.89% of the router-link cycles (0.50% with the waiting input port
+  sending nothing) and holds each adaptive VC on a router link 11.3 cycles
+  per five-flit packet from the head's grant until the VC is grantable again
+  (median 9, 99th percentile 37), of which 1.5 cycles come after the tail's
+  grant (``mesh_default`` test ``openloop_adaptive_022``). Adaptive VC reuse
+  and per-class escape routes were the two attempts at this figure. The
+  analysis is in :doc:`verification_mesh` (Saturation analysis).
 - ``.ci/run`` takes 48 minutes (2,902 s) on two cores (``taskset -c 0,1``),
   against the 30 minutes aimed at. The test stage takes 1,534 s of it, the
   proofs and their harness simulations 629 s, the Verilator lint of the two
@@ -289,9 +299,6 @@ Weaknesses
   specification holds. The wait comes from escape VCs held by packets that
   wait behind others along the route around the region. At the knee
   (``small_overload_at_saturation``) the worst latency is 133 cycles.
-- The express bound runs (``make measure``, ``mesh_default/express_bound``
-  and ``express_bound_seed2`` to ``seed4``) were made before adaptive VC
-  reuse and the patience reset of 16, and have not been run since.
 - The clear handshake of the asynchronous FIFO is tested in RTL simulation
   only (``common_units/async_*``), where a synchronizer never goes
   metastable. The close bound of three edges and the tolerance of one cycle

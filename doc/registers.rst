@@ -294,6 +294,20 @@ LAT_STATUS bit is set.
    * - [11:8]
      - Adaptive port mask (bit 8 north, 9 east, 10 south, 11 west)
 
+The contents of the tables are not checked by the hardware. Tables that you
+write must keep these rules, which the reference model's table builder checks
+for the tables it builds:
+
+- For each class, the escape ports of that class's valid entries form an
+  acyclic channel dependency graph. The two classes may use different escape
+  ports in one entry.
+- Every router that a class can reach towards a destination, through adaptive
+  masks and that class's own escape ports, has an entry valid for that class.
+- An adaptive mask port leads to a live neighbour one hop closer to the
+  destination, around the regions, and that neighbour's entry is valid for
+  every class valid at the router.
+- A packet has at most five flits (``cld_pkg::MaxPacketFlits``).
+
 Draining and table writes
 -------------------------
 

@@ -582,7 +582,10 @@ allocated onward, or nothing. Along a chain of packets that each wait behind
 the next, the grant times strictly fall, so the chain cannot close on itself.
 It ends at a head at the front of its buffer, which can take escape, or at a
 packet on escape or being consumed, which drains because the escape routes
-have an acyclic dependency graph and a packet never leaves escape.
+of each class have an acyclic dependency graph of their own and a packet
+never leaves escape. The two classes share no VC, so their escape routes may
+differ, and the default tables give them different routes where that lowers
+the busiest link.
 
 The argument needs every packet to be at most the buffer depth plus one
 (``cld_pkg::MaxPacketFlits``, five flits), and it needs the credit term of

@@ -304,8 +304,9 @@ measurements, run in the default-configuration build.
    * - ``zero_load``, ``small_zero_load``
      - both
      - One single-flit packet on every route: requests from every tile to
-       every other endpoint and responses from every access point to every
-       tile. A route starts only when none of the routers its packet can reach
+       every other endpoint, responses from every access point to every tile,
+       and responses between every pair of tiles, because each class has its
+       own escape routes. A route starts only when none of the routers its packet can reach
        is in use by another route, and those routers stay reserved until two
        cycles after the packet arrives, so each packet crosses an empty part of
        the network. An adaptive packet can reach the routers of its masks, and
@@ -340,7 +341,9 @@ measurements, run in the default-configuration build.
      - The model picks a router beside a region where one destination has a
        single adaptive port and a different escape port. A held sink fills the
        adaptive channel behind that port, and a probe packet must then arrive
-       within 200 cycles by falling back to escape.
+       within 200 cycles by falling back to escape. It runs once per class,
+       at a corner where the class's escape port differs from the other
+       class's where there is one.
    * - ``adaptive_ring``, ``small_adaptive_ring``
      - both
      - The ring of design review R1, built again on narrowed masks so that
@@ -1054,7 +1057,14 @@ shipped router, with the restructured stage 1, the balanced masks and the
 pseudo-random tie rule. Seeds 9, 10, 11 and 12 (``express_bound`` and
 ``express_bound_seed2`` to ``seed4``) kept every packet within 3h+16, with
 worst margins of 4, 3, 2 and 3 cycles over 710,821, 710,823, 710,820 and
-710,824 express packets. The backlogged saturation tests were measured before
+710,824 express packets. On the router with adaptive VC reuse and the split
+escape routes the same four runs keep every packet within 3h+16, with worst
+margins of 2, 3, 2 and 3 cycles over 710,817, 710,814, 710,808 and 710,818
+express packets. With shared routes the four seeds keep margins of 3, 4, 4
+and 2 cycles (``express_bound_shared`` to ``express_bound_shared_seed4``).
+After the split escape routes, ``zero_load`` gives 7,728 routes (requests
+and responses between every pair of tiles, and both directions between
+tiles and access points), every one within 3h+4 with a worst margin of 0. The backlogged saturation tests were measured before
 that change and were not run again.
 
 ``express_bound_seed2`` met the bound with a worst margin of 0 over 710,827

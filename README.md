@@ -128,8 +128,9 @@ Features that work, each exercised by a test under `make test`:
 - the C reference model, which builds all-to-all and application-specific
   tables with the closure rule, balances the adaptive masks on the load of the
   communication graph and the escape crossings of the narrow cuts, predicts
-  the load of every link, and checks reachability and acyclicity of the
-  escape and express graphs;
+  the load of every link, gives each class its own escape routes where that
+  lowers the busiest link of the sum, and checks reachability and acyclicity
+  of each class's escape and express graphs;
 - the initiator interface: clock crossing, write packing and read unpacking
   for every AXI4 burst type and size, burst splitting, address and
   access-point decode, ordering holds, reorder buffer, local errors,
@@ -161,16 +162,16 @@ Measured results against the targets of the requirements:
 | --- | --- | --- | --- |
 | Zero-load latency, default tables, all 4,648 routes | at most 3h+4 | no route above 3h+4, worst margin 0 | `make test` (`mesh_default/zero_load`) |
 | Zero-load latency, small configuration, 324 routes | at most 3h+4 | exactly 3h+4 on every route | `make test` (`mesh/small_zero_load`) |
-| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.22 adaptive on seeds 1 and 2, 0.15 escape-only on both seeds (missed) | `make measure` (`mesh_default/openloop_adaptive_*`, `openloop_escape_*`, `saturation_openloop_adaptive`) |
-| Saturation, 5-flit packets, default configuration, backlogged sources | 0.28 flit/node/cycle | 0.187 adaptive with patience 16 (0.176 with 8), 0.118 escape-only (missed) | `make measure` (`mesh_default/saturation_adaptive_patience_16`, `saturation_adaptive`, `saturation_escape`) |
-| Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.314 adaptive, 0.245 escape-only | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
-| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 4, 3, 2 and 3 cycles, measured before adaptive VC reuse and not run since | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
+| Saturation, 5-flit packets, default configuration, open-loop method | 0.28 flit/node/cycle | 0.23 on seed 1 and 0.22 on seed 2 adaptive, 0.16 escape-only on both seeds (missed); 0.22 and 0.15 with shared escape routes | `make measure` (`mesh_default/openloop_adaptive_*`, `openloop_escape_*`, `openloop_adaptive_shared_*`, `saturation_openloop_adaptive`) |
+| Saturation, 5-flit packets, default configuration, backlogged sources | 0.28 flit/node/cycle | 0.187 adaptive with patience 16 (0.176 with 8), 0.118 escape-only (missed), measured with shared escape routes | `make measure` (`mesh_default/saturation_adaptive_patience_16`, `saturation_adaptive`, `saturation_escape`) |
+| Saturation, 5-flit packets, small configuration | 0.28 flit/node/cycle | 0.394 adaptive, 0.292 escape-only (0.383 and 0.245 with shared escape routes) | `make test` (`mesh/small_saturation`, `small_saturation_escape`) |
+| Express latency, default configuration, 200,000 cycles each | at most 3h+16 | every packet within the bound on seeds 9, 10, 11 and 12, worst margins 2, 3, 2 and 3 cycles | `make measure` (`mesh_default/express_bound`, `express_bound_seed2` to `seed4`) |
 | Interface bandwidth, memory build, 8x8, tile 26 from a center access point | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top/bandwidth`) |
 | Interface bandwidth, stream build, 8x8, two tiles six hops apart | 90% of 9.6 GB/s | 100.0% (16.00 bytes per tile cycle) | `make test` (`top_stream/bandwidth`) |
 | RTL line and branch coverage, unit and small-configuration testbenches | 90% of lines, 90% of branches | 98.9% of Verilator line points (2,924 of 2,957), 97.4% of branches (12,160 of 12,483), 83 lines and 182 branches excluded with reasons | `make coverage` |
 | One VC streaming five-flit packets | 0.8 flit/cycle | 0.800 escape and adaptive | `make test` (`router/stream_*`) |
 | Contended express output, both express classes from four inputs | an express flit every cycle | 1,000 of 1,000 cycles, 790 to 800 with one class (credit loop) | `make test` (`router/express_saturate*`, `express_rate*`) |
-| Busiest link, uniform traffic, default tables, predicted without fall-back | even share 2.85 (escape) | even split over the balanced masks 3.06 (bound 0.331), escape routes 3.76 (bound 0.266) | C model, printed by every `mesh_default` test |
+| Busiest link, uniform traffic, default tables, predicted without fall-back | even share 2.85 (escape) | even split over the balanced masks 3.02 (bound 0.331), escape routes of both classes 3.62 (bound 0.276, 3.76 with shared routes), 1.882 per class | C model, printed by every `mesh_default` test |
 
 The full-size design is timed block by block. `make tops` checks that the two
 build tops hold only blocks, wires and constants, and `make synth` times every
