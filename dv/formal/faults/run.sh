@@ -24,6 +24,8 @@ faults=(
   "dv/formal/faults/credit_not_decremented dv/formal_units/cld_vc_alloc -"
   "dv/formal/faults/lost_flit dv/formal_units/cld_sw_alloc_xbar -"
   "dv/formal/faults/wrong_escape_port dv/formal_units/cld_route arrival"
+  "dv/formal/faults/lookahead_class_swapped dv/formal_units/cld_route lookahead"
+  "dv/formal/faults/lookahead_class_swapped dv/formal/cld_router ~frame packet ~credit"
   "dv/formal/faults/report_ignored dv/formal_units/cld_vc_alloc -"
   "dv/formal_units/faults/flit_lost dv/formal_units/cld_input_unit -"
 )
