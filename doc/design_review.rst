@@ -580,9 +580,10 @@ requirements, the specification and the proposal, and no code.
        ports, so no test or proof told the two fields apart.
      - medium
      - The small configuration and the 3x3 proof tables now split (52 and 20
-       entries differ) and the model reports the count. A planted fault that
-       swaps the class in the lookahead read and a cover point for two
-       different escape ports were not added.
+       entries differ) and the model reports the count. The planted fault
+       ``lookahead_class_swapped`` swaps the class in the lookahead read and
+       is caught by the route lemma only. A cover point for two different
+       escape ports was not added.
      - The CI mesh list and the 3x3 mesh proof on split tables
    * - E4
      - The corner fall-back test sends request probes only, so a response

@@ -1625,6 +1625,9 @@ solver output and the model.
      - ``cld_vc_alloc`` does not mark a head sent on an adaptive VC as
        unreported, so the VC can be granted again into a buffer that is not
        empty while the report is outstanding.
+   * - ``dv/formal/faults/lookahead_class_swapped``
+     - ``cld_route`` reads the next router's escape port for the other
+       class in the lookahead read.
    * - ``dv/formal/faults/switch_port_stale``
      - ``cld_router`` gives the switch allocator the output port of a VC's
        previous packet for a head that is still waiting for its VC, so a
@@ -1712,8 +1715,7 @@ to about twice its cores by layout, synthesis and other proof runs.
    * - ``lost_flit``
      - ``cld_mesh``
      - Not run. The mesh runs of the other faults took 11 to 15 minutes
-       each, and this one did not fit before the end of the
-       release work.
+       each.
      - -
    * - ``wrong_escape_port``
      - ``cld_route/arrival``
@@ -1791,6 +1793,29 @@ to about twice its cores by layout, synthesis and other proof runs.
      - Caught. Induction undecided, bounded run fails in step 4 on
        ``front_bad``.
      - 4 s and 8 s
+   * - ``lookahead_class_swapped``
+     - ``cld_route/lookahead``
+     - Caught. Induction undecided, bounded run fails in step 2 on the
+       next-route check of the lemma.
+     - 28 s and 19 s
+   * - ``lookahead_class_swapped``
+     - ``cld_router/packet``
+     - Missed. The task passes to depth 6, because a tracked head's
+       next-hop route is checked only by ``wrong_route`` in ``frame``.
+     - 113 s
+   * - ``lookahead_class_swapped``
+     - ``cld_router/frame`` (``~``)
+     - Passes, as expected, because the task assumes the route lemma that
+       the fault breaks.
+     - 456 s
+   * - ``lookahead_class_swapped``
+     - ``cld_router/credit`` (``~``)
+     - Passes, as expected.
+     - 110 s
+   * - ``lookahead_class_swapped``
+     - ``cld_mesh``
+     - Not run.
+     - -
    * - ``credit_crossed``
      - ``cld_mesh_link``
      - Caught in step 0 by ``credit_wrong``.

@@ -195,6 +195,11 @@ Features not yet built
   because no second adaptive head on one link VC is granted within six
   steps. It is caught by the ``cld_vc_alloc`` lemma only, which the
   ``frame`` router task assumes.
+- The planted fault ``lookahead_class_swapped`` (the lookahead read takes the
+  next router's escape port of the other class) is caught by the route unit
+  lemma only. The bounded router ``packet`` task passes with it, and the
+  ``frame`` task assumes the lemma it breaks. It was not run against the 3x3
+  mesh proof.
 - The planted fault ``lost_flit`` against the 3x3 mesh proof and the four
   unit faults against the ``frame`` router task were not run (each mesh run
   takes 11 to 15 minutes, each ``frame`` run about ten).
