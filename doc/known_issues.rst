@@ -144,20 +144,21 @@ Targets not yet measured
     ``cld_ni_stream_rx_read`` +75.4 ps, ``cld_syn_ni_init_net`` +158.0 ps,
     ``cld_syn_ni_axi_targ_reduced`` +100.5 ps and
     ``cld_syn_ni_rob_reduced`` -50.9 ps.
-- The reduced router (``cld_syn_router_reduced``) was laid out on the RTL
-  before the stage-1 front register and passes at both corners (setup
-  +25.2 ps at the slow corner, ``make pnr PNR_UNIT=cld_syn_router_reduced``),
-  but the current RTL with the front register has only been synthesized at
-  reduced size (+402 ps against +254 ps before). The front register changes
-  no cycle of the router's behaviour: a side-by-side run of both routers
-  over the router testbench found no output difference, and every router,
-  mesh, top-level and proof test passes on it. The full-size router missed
-  the clock by 12 ps after placement before the front register
-  (``make place SYNTH_DESIGN=cld_router``), and meets it by +24 ps after
-  placement with the front register. The full-size router has not been
-  routed, so +24 ps is the whole margin for routed wires. The
-  side-by-side
-  bench is not part of the project.
+- The router stage-1 path misses 480 MHz on the RTL with adaptive VC reuse.
+  The reduced router (``cld_syn_router_reduced``, 39,685 cells) has setup
+  slack of +5.64 ps after clock tree synthesis and -3.85 ps at the slow
+  corner after global routing (``make pnr PNR_UNIT=cld_syn_router_reduced``),
+  and its detailed routing left 13,887 violations after the first pass and
+  was unfinished. The full-size router misses by 25 ps after placement with
+  estimated wires (212,331 cells, ``make place SYNTH_DESIGN=cld_router``),
+  where it met the clock by +24 ps before adaptive VC reuse. Both worst paths
+  start at the express schedule counter of ``cld_route`` (``now_q``), run
+  through the lateness compare of the express urgency and through VC
+  allocation, and end at an input VC register. Before adaptive VC reuse the
+  reduced router passed a layout at both corners (setup +25.2 ps at the slow
+  corner, on the RTL before the stage-1 front register). Taking the
+  lateness compare off this path, for example by computing the urgency of
+  the next front one cycle ahead, has not been tried.
 - ``make synth`` over every block takes more than two hours, so each block
   has its own ``make synth-block`` target. The interface and region wrapper
   rows of the README, other than the west stream wrapper, were synthesized

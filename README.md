@@ -235,8 +235,14 @@ no negative slack at either corner:
 
 The routed reduced router is the RTL before the stage-1 front register, which
 changes no cycle of the router's behaviour and gains 148 ps in the synthesized
-reduced router. Neither the RTL with the front register nor the RTL with
-adaptive VC reuse has been laid out at reduced size. The full-size router was
+reduced router. On the RTL with adaptive VC reuse the reduced router misses
+the clock by 3.85 ps at the slow corner after global routing (5,613 um2,
+fmax 479.2 MHz, `make pnr PNR_UNIT=cld_syn_router_reduced`), and its detailed
+routing had 13,887 violations after the first pass and was unfinished. The
+full-size router on the same RTL misses by 25 ps after placement (212,331
+cells, 31,281 um2, `make place SYNTH_DESIGN=cld_router`). Both worst paths
+start at the express schedule counter of the route unit and run through the
+lateness compare and VC allocation to an input VC register. The full-size router was
 placed with `make place SYNTH_DESIGN=cld_router` before the front register
 (211,411 cells), and it missed the clock by 12 ps with estimated wires. With
 the front register and before adaptive VC reuse it met the clock by +24 ps
