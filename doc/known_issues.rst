@@ -51,18 +51,16 @@ Missed targets
   grant (``mesh_default`` test ``openloop_adaptive_022``). Adaptive VC reuse
   and per-class escape routes were the two attempts at this figure. The
   analysis is in :doc:`verification_mesh` (Saturation analysis).
-- ``.ci/run`` takes 48 minutes (2,902 s) on two cores (``taskset -c 0,1``),
-  against the 30 minutes aimed at. The test stage takes 1,534 s of it, the
-  proofs and their harness simulations 629 s, the Verilator lint of the two
-  8x8 builds 338 s and the mutants 287 s. The run before adaptive VC reuse
-  took 2,077 s. The reuse tests of the router and mesh benches, the unit
-  lemmas and the new interface proof tasks added about 14 minutes. What
-  remains is bound by processor time: the 3x3 mesh proof (446 s), the
+- ``.ci/run`` takes 62 minutes (3,734 s) on two cores (``taskset -c 0,1``),
+  against the 30 minutes aimed at. The test stage takes 1,749 s of it, the
+  proofs and their harness simulations 803 s (the router ``frame`` task
+  442 s), the mutants 874 s (the ten router rows M42 to M51 rebuild the
+  router testbench each) and the Verilator lint of the two 8x8 builds 267 s.
+  What remains is bound by processor time: the 3x3 mesh proof, the
   single-threaded lint of each 8x8 build, the builds of the top-level
-  testbenches (88 to 185 s of processor time each) and the table loads
-  through the register bus, which take most of the cycles of the 8x8
-  top-level tests. About 4 s of each 8x8 top-level test goes to the C
-  model's topology functions.
+  testbenches and the table loads through the register bus, which take most
+  of the cycles of the 8x8 top-level tests. Building the default 8x8 tables
+  with split escape routes takes about 8.6 s of each 8x8 test.
 
 Targets not yet measured
 ------------------------

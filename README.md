@@ -317,25 +317,20 @@ names to zero, which shrinks its model by about a third. These depths are
 short of what the requirements ask (`doc/formal.rst`,
 `doc/known_issues.rst`).
 
-`.ci/run` on two cores (`taskset -c 0,1`, with a gate-level run on two
-other cores) took 2,902 s (48 minutes) against the 30 minutes aimed at
-(`env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone). That run
-failed two stages on faults of the project's own scripts and tables, which
-were then fixed: the coverage check asked a known failing test for coverage
-data and two package exclusions pointed at moved lines (the report then
-passed on the same data: lines 3,019 of 3,052, 98.9%, branches 12,690 of
-13,005, 97.6%, all 40 cover points), and six mutant rows named lines that a
-lint waiver had moved (the six were then run alone and killed). The run was
-not repeated whole.
+`.ci/run` on two cores (`taskset -c 0,1`, with layout runs on other cores)
+took 3,734 s (62 minutes) against the 30 minutes aimed at
+(`env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone), and
+passed. Coverage was lines 3,019 of 3,052 (98.9%), branches 12,892 of
+13,220 (97.5%) and all 42 cover points.
 
 | Stage | Time |
 | --- | --- |
-| lint | 338 s |
-| test (301 tests and 1 known failing, coverage on the unit and small-configuration testbenches) | 1,534 s |
-| coverage | 82 s (failed, see above) |
-| elab | 23 s |
-| formal (17 proof tasks and five harness simulations) | 629 s |
-| mutants (29 killed, 1 waived, 6 on moved lines) | 287 s |
+| lint | 267 s |
+| test (311 tests and 1 known failing) | 1,749 s |
+| coverage | 11 s |
+| elab | 30 s |
+| formal (router `frame` task 442 s of it) | 803 s |
+| mutants (43 killed, 1 proved equivalent, 2 waived) | 874 s |
 
 The run before adaptive VC reuse, the new router and mesh tests and the unit
 lemmas took 2,077 s on two otherwise idle cores.
