@@ -494,9 +494,9 @@ router and, when nobody answers, end in PSLVERR.
    * - ``LAT_STATUS``
      - Write 1 to clear. A new sample in the same cycle sets the bit again.
    * - ``AP_TABLE[r][e]``
-     - A write of a value at or above the region's access-point count is
-       answered with an error and changes nothing. The reset value is e modulo
-       that count.
+     - A write whose bits [3:0] are at or above the region's access-point
+       count is answered with an error and changes nothing. The other bits
+       are ignored. The reset value is e modulo that count.
 
 Drain
 -----

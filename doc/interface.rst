@@ -38,6 +38,13 @@ numbered in node order over the live nodes, where the node id is y times the
 mesh width plus x. Region AXI ports are numbered region by region, so ports 0
 to 3 belong to region 0 and ports 4 and 5 to region 1.
 
+Inside a region, access points are numbered along its border: the south side
+from west to east, the east side from south to north, the north side from east
+to west and the west side from north to south. A border step outside the mesh
+or inside a region is skipped. Counted over all regions (global access-point
+order), access points are taken region by region, so the eight of region 0
+come first.
+
 .. list-table:: Parameters
    :header-rows: 1
 
@@ -100,6 +107,10 @@ to 3 belong to region 0 and ports 4 and 5 to region 1.
      - out
      - ``clk_noc``
      - Interrupt, level, active high
+
+The logic works at any ratio of ``clk_tile`` to ``clk_noc``. Timing and the
+bandwidth figures are given at 600 MHz for ``clk_tile`` and 480 MHz for
+``clk_noc``.
 
 Bring-up
 --------

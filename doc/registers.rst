@@ -273,6 +273,8 @@ Node registers are reset only by ``rst_noc_n``.
 A(r) is the number of access points of region r. AP_TABLE exists for every
 region r below the number of regions and every e from 0 to 7. A write of a
 value at or above A(r) completes with PSLVERR and leaves the entry unchanged.
+Only bits [3:0] are compared with A(r), and the other bits of the write are
+ignored.
 
 A request is express when NI_CTRL[0] is set and its AxQOS is at or above the
 QoS threshold. The interface drives its latency interrupt when either
@@ -336,7 +338,9 @@ if CTRL.DRAIN is 1 in each of the cycles c-(2D+2) to c and every node's idle
 signal is high in cycle c-D. At 8x8 these are the cycles c-12 to c and the
 cycle c-5. DRAINED therefore drops in the cycle in which DRAIN is cleared,
 and it reads 1 no earlier than the (2D+3)th cycle after the PREADY cycle of a
-write that sets DRAIN.
+write that sets DRAIN. Cycles before ``cld_cfg`` leaves reset do not count, so
+after a network reset DRAINED reads 0 in the first 2D+2 cycles out of reset
+(see Reset).
 
 Error logs
 ----------

@@ -80,9 +80,11 @@ Top level
    * - ``irq_o``
      - out
      - ``clk_noc``
-     - Interrupt, as in the memory build
+     - Interrupt, as in the memory build except for IRQ_STATUS[2] (below)
 
-Tiles and access points are numbered as in the memory build.
+Tiles and access points are numbered as in the memory build
+(:doc:`interface`, Top level). In the stream build, IRQ_STATUS[2] reads 0,
+because the stream endpoints raise no interrupt. You poll SSTATUS instead.
 
 Endpoints and frames
 --------------------
@@ -259,16 +261,19 @@ a channel whose four buffers are all held waits in the router.
 Draining
 --------
 
-While DRAIN is set, no endpoint starts a new frame. An endpoint still sends
-the remaining packets of a frame it has started, because the receiver holds
-its other flows until that frame ends, and DRAINED therefore also waits for
-the transmitting tile to supply the rest of an open frame. Packets already in
-the network still arrive and are delivered, and credit packets still flow, as
-responses do in the memory build. Holding credits would leave every packet in
-flight when DRAIN rises unacknowledged, so the network would never drain. An
-endpoint is idle once it has seen DRAIN and has no data packet that its
-receiver has not acknowledged and no credit it owes, including a credit for a
-refused packet, so DRAINED means that nothing is still to come.
+While DRAIN is set, no endpoint starts a new frame. A tile's transmit port
+still takes up to 27 beats of new frames into its queues, and an access
+point's transmit port takes none. No word of a new frame leaves before DRAIN
+clears. An endpoint still sends the remaining packets of a frame it has
+started, because the receiver holds its other flows until that frame ends,
+and DRAINED therefore also waits for the transmitting tile to supply the rest
+of an open frame. Packets already in the network still arrive and are
+delivered, and credit packets still flow, as responses do in the memory
+build. Holding credits would leave every packet in flight when DRAIN rises
+unacknowledged, so the network would never drain. An endpoint is idle once it
+has seen DRAIN and has no data packet that its receiver has not acknowledged
+and no credit it owes, including a credit for a refused packet, so DRAINED
+means that nothing is still to come.
 
 A receiver keeps an entry for each refused packet until it has formed that
 packet's credit packet. The entry is never the only thing that holds DRAINED

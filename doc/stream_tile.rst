@@ -64,11 +64,14 @@ Ports
      - in, out
      - network
      - Configuration bus
-   * - ``idle_o``, ``unroute_o``, ``irq_o``
+   * - ``idle_o``, ``unroute_o``
      - out
      - network
-     - Idle term, unroutable-destination report and interrupt of the network
-       side
+     - Idle term and unroutable-destination report of the network side
+   * - ``irq_o``
+     - out
+     - network
+     - Tied low
 
 The receive port drives TDEST with the tile's own endpoint, TID with the
 word's source endpoint and TUSER with the word's error mark.
@@ -151,7 +154,7 @@ field by field (TDEST to the word's peer on transmit, the word's peer to TID
 and its error mark to TUSER on receive), and TDEST of the receive port is the
 access point's own endpoint. Each access point gets the valid bits of its own
 router on ``dest_valid_i`` and returns its own configuration response, idle
-term, unroutable-destination report and interrupt.
+term and unroutable-destination report, and an interrupt that is tied low.
 
 Top level
 ---------
@@ -182,7 +185,8 @@ combining, with the targets' idle terms and no other access-point outputs.
        and ``cld_cfg`` counts it as several reports, so UNROUTE sets its
        overflow flag.
    * - Interrupt
-     - OR of the tile endpoint and the node's access points
+     - OR of the tile endpoint and the node's access points, which are all
+       tied low in the stream build
 
 Verification
 ------------

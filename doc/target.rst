@@ -248,6 +248,12 @@ With a region slave that never stalls and credits returned one cycle after
 each flit, the target sustains exactly that rate, 0.8 beats per cycle, and
 the link carries a flit in every cycle.
 
+In the mesh, the best-effort responses of one access point leave on one VC,
+and one VC carries four flits in five cycles on a link between two routers
+(:doc:`router`, VC allocation). A stream of 128-byte reads to a tile at
+another router therefore returns 0.64 beats per cycle, as long as its
+responses keep to one path and one VC.
+
 Verification
 ------------
 

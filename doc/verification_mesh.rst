@@ -88,13 +88,10 @@ else.
 Topology
 ~~~~~~~~
 
-Tiles are numbered in node order over the live routers. Access points are
-numbered per region in the order of regions in the configuration, and inside a
-region along its border: the south side from west to east, the east side from
-south to north, the north side from east to west and the west side from north
-to south. A border step outside the mesh or inside a region is skipped. An
-endpoint index runs over the tiles first and then over the access points. The
-testbench checks this numbering against ``cld_pkg`` before it starts.
+Tiles and access points are numbered as given in :doc:`interface`, Top
+level. An endpoint index runs over the tiles first and then over the access
+points in global access-point order. The testbench checks this numbering
+against ``cld_pkg`` before it starts.
 
 Communication graphs
 ~~~~~~~~~~~~~~~~~~~~

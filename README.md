@@ -52,6 +52,11 @@ node, node status back to `cld_cfg` and the release of the network reset,
 each through registered stages of equal depth. The stream build's ports and
 rules are in `doc/stream.rst`.
 
+Both file lists include `cld_clock_gate`, which wraps the ASAP7 clock gate
+(ICGx1) when `CLD_ASAP7_CELLS` is defined. It gates `clk_i` with `en_i` OR
+`test_en_i`, which a latch holds while `clk_i` is high. Neither build
+instantiates it.
+
 ## Running
 
 The test command is:
