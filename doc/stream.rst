@@ -298,8 +298,12 @@ Resets of one domain
        discarded, and a credit is returned to the sender for each packet, so
        no sender loses window space. A frame the
        tile was sending is ended at the receiver with an empty beat marked
-       with TUSER and TLAST. The first frame after the reset is delivered
-       whole.
+       with TUSER and TLAST. A frame that the port has taken whole but not
+       sent in full depends on how much of it the network side had taken
+       when the reset reached it. With its last word taken it is delivered
+       whole, and with none taken it is dropped whole, in both cases without
+       an error beat. Otherwise the receiver gets the words taken so far and
+       the empty beat. The first frame after the reset is delivered whole.
    * - Network reset alone
      - All flow contexts, sequence numbers and credits return to their reset
        values. The transmit port keeps accepting the frame it was in and
