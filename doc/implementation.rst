@@ -174,8 +174,16 @@ and ``cld_cfg_stage``) for this reason. ``cld_cfg_tree`` only places them.
 
 It then synthesizes each block in turn at full size with the default
 configuration and times its netlist at the slow corner without wires. The
-run fails on a missing port delay, an unconstrained endpoint or negative
-slack. ``SYNTH_DESIGN=name`` takes one block. The region wrappers are
+timing run prints the worst setup path of every path group. Each clock has a
+group of its own, the paths under the crossing bounds (Clock crossings) form
+the group ``path delay``, and recovery checks form the group
+``asynchronous``. The run fails on a missing port delay, an unconstrained
+endpoint, a path group that cannot be read or negative slack in any group.
+Recovery and removal checks are left out of the netlist, because its reset
+nets are not buffered yet. ``make place SYNTH_DESIGN=name`` places the block
+and times it in the same way with estimated wires, and there the recovery
+checks are judged as well. Removal, like hold, is judged only in a layout
+run. ``SYNTH_DESIGN=name`` takes one block. The region wrappers are
 synthesized one module at a time, the center region as ``cld_region_wrap``
 and the west region through ``cld_syn_region_wrap_west`` in ``syn/``, and
 likewise for the stream build.
@@ -188,11 +196,11 @@ Layout
 routing. The routed block is then extracted with OpenRCX and timed at the
 slow (WC) and fast (BC) corners with the committed constraints, and
 ``syn/pnr/check_reports.py`` fails on a missing report or section, an
-unrouted net, a router DRC violation, negative setup or hold slack at
-either corner, a finding of ``check_setup`` (a port without delays, an
-unclocked register or an unconstrained endpoint), a power grid that does not
-reach every cell and macro pin (``check_power_grid``), an unplaced RAM macro
-or a logic cell inside a macro halo. An output that only copies a position
+unrouted net, a router DRC violation, negative setup or hold slack in any
+path group at either corner, a finding of ``check_setup`` (a port without
+delays, an unclocked register or an unconstrained endpoint), a power grid
+that does not reach every cell and macro pin (``check_power_grid``), an
+unplaced RAM macro or a logic cell inside a macro halo. An output that only copies a position
 strap is named instead of counted, as in the block synthesis. A layout run is
 kept at or below about 40,000 cells.
 

@@ -77,19 +77,37 @@ report_checks -path_delay max -group_path_count 3 -fields {fanout}
 report_wns
 report_tns
 
-# Summarize the worst path of each clock
-set negative_clocks 0
-foreach clock [all_clocks] {
-  set name [get_name $clock]
-  set paths [find_timing_paths -path_delay max -group_path_count 1 -path_group $name]
+# Summarize the worst path of each path group
+# Besides one group per clock, the crossing bounds (set_max_delay -ignore_clock_latency) form
+# the group "path delay" and recovery checks the group "asynchronous". A name that
+# -path_group does not know is dropped without a word and every group is searched, so each
+# name is passed as a list of one.
+set negative_groups 0
+set unread_groups 0
+set groups [sta::path_group_names]
+if {[llength $groups] == 0} {
+  puts "sta: no path groups"
+  incr unread_groups
+}
+foreach group $groups {
+  # Leave the unconstrained endpoints to check_setup above
+  if {$group eq "unconstrained"} {
+    continue
+  }
+  if {[catch {find_timing_paths -path_delay max -group_path_count 1 -path_group [list $group]} \
+      paths]} {
+    puts "sta: group $group not read: $paths"
+    incr unread_groups
+    continue
+  }
   if {[llength $paths] == 0} {
-    puts "worst $name no timed path"
+    puts "worst $group no timed path"
   }
   foreach path $paths {
-    puts [format "worst %s slack %.0f ps from %s to %s" $name [get_property $path slack] \
+    puts [format "worst %s slack %.0f ps from %s to %s" $group [get_property $path slack] \
       [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
     if {[get_property $path slack] < 0} {
-      incr negative_clocks
+      incr negative_groups
     }
   }
 }
@@ -115,13 +133,16 @@ foreach cell [get_cells -hierarchical *] {
 }
 puts [format "cells %d area %.0f um2" $cells $area]
 
-# Fail on constraint errors and negative slack
+# Fail on constraint errors, unread groups and negative slack
 if {$constraint_errors > 0} {
   puts "sta: $constraint_errors constraint errors"
 }
-if {$negative_clocks > 0} {
-  puts "sta: negative setup slack on $negative_clocks clocks"
+if {$unread_groups > 0} {
+  puts "sta: $unread_groups path groups not read"
 }
-if {$constraint_errors > 0 || $negative_clocks > 0} {
+if {$negative_groups > 0} {
+  puts "sta: negative setup slack in $negative_groups path groups"
+}
+if {$constraint_errors > 0 || $unread_groups > 0 || $negative_groups > 0} {
   exit 1
 }
