@@ -411,15 +411,15 @@ Results
      - +869 ps
      - ``make synth SYNTH_DESIGN=cld_ni_axi_targ``
    * - ``cld_ni_axi_init``
-     - 153,653
-     - 26,992
-     - +777 ps network, +433 ps tile
-     - ``make synth SYNTH_DESIGN=cld_ni_axi_init``
+     - 156,598
+     - 27,226
+     - +798 ps network, +421 ps tile, +1,024 ps crossing bounds
+     - ``make synth-block SYNTH_DESIGN=cld_ni_axi_init``
    * - ``cld_ni_stream``
-     - 123,344
-     - 23,224
-     - +861 ps network, +844 ps tile
-     - ``make synth SYNTH_DESIGN=cld_ni_stream``
+     - 122,740
+     - 23,204
+     - +815 ps network, +830 ps tile, +1,157 ps crossing bounds
+     - ``make synth-block SYNTH_DESIGN=cld_ni_stream``
    * - ``cld_router``, full size
      - 225,846
      - 33,027
@@ -451,9 +451,14 @@ These runs used the budgets above. The router row is of the RTL before the
 stage-1 restructure (Router stage 1, below), where the worst router path ran
 from an input VC register through the buffer front select. The full-size
 router has since been synthesized with ``make synth-block`` (Router stage 1,
-below). The interface and region wrapper rows are of the RTL before the
-configuration tree and router stage 1, except the west stream wrapper, which
-is of the current RTL. The rows of the configuration tree come from ``make synth-block``, the
+below). The region wrapper rows and the target interface row are of the RTL
+before the configuration tree and router stage 1, except the west stream
+wrapper, which is of the current RTL. The initiator and stream interface rows
+are of the current RTL. Their crossing bounds (group ``path delay``) end
+worst at the read side of a crossing FIFO, where storage is read into logic
+of the receiving clock. The pointer synchronizers meet their bound by
++1,516 ps in both blocks. Recovery is not timed on these netlists, because
+their reset nets are not buffered yet. The rows of the configuration tree come from ``make synth-block``, the
 per-block step of ``make synth``, with ``make tops`` run on its own. The worst
 path of the center stream wrapper runs from an access point's transmit input
 to the fill pointer of its packet buffers. The worst path of the west

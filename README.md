@@ -194,9 +194,9 @@ netlists without wires:
 | `cld_syn_router_reduced`, RTL before adaptive VC reuse | 480 MHz | 38,975 | 5,303 | +402 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
 | `cld_syn_router_reduced`, RTL before the stage-1 front register | 480 MHz | 38,584 to 38,816 | 5,363 to 5,385 | +254 ps and +372 ps in two runs | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
 | `cld_syn_router_reduced`, RTL before the stage-1 restructure | 480 MHz | 33,805 | | +427 ps | `make synth-block SYNTH_DESIGN=cld_syn_router_reduced` |
-| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 153,653 | 26,992 | +777 ps network, +433 ps tile | `make synth SYNTH_DESIGN=cld_ni_axi_init` |
+| `cld_ni_axi_init` with reorder buffer (four `fakeram7_64x256`), current RTL | 480 / 600 MHz | 156,598 | 27,226 | +798 ps network, +421 ps tile, +1,024 ps crossing bounds | `make synth-block SYNTH_DESIGN=cld_ni_axi_init` |
 | `cld_ni_axi_targ` | 480 MHz | 53,169 | 7,142 | +869 ps | `make synth SYNTH_DESIGN=cld_ni_axi_targ` |
-| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`) | 480 / 600 MHz | 123,344 | 23,224 | +861 ps network, +844 ps tile | `make synth SYNTH_DESIGN=cld_ni_stream` |
+| `cld_ni_stream` with its receive buffer (four `fakeram7_64x256`), current RTL | 480 / 600 MHz | 122,740 | 23,204 | +815 ps network, +830 ps tile, +1,157 ps crossing bounds | `make synth-block SYNTH_DESIGN=cld_ni_stream` |
 | `cld_ni_stream_tx`, stream transmit engine | 480 MHz | 21,002 | 3,017 | +667 ps | `make synth-block SYNTH_DESIGN=cld_ni_stream_tx` |
 | `cld_ni_stream_rx`, stream receiver (four `fakeram7_64x256`) | 480 MHz | 62,649 | 14,648 | +832 ps | `make synth-block SYNTH_DESIGN=cld_ni_stream_rx` |
 | `cld_ni_stream_rx_read`, receiver read-out (four `fakeram7_64x256`) | 480 MHz | 7,647 | 7,045 | +1,296 ps | `make synth-block SYNTH_DESIGN=cld_ni_stream_rx_read` |
@@ -214,13 +214,20 @@ netlists without wires:
 
 The receive TDEST node bits of `cld_ni_stream` copy the node strap, so they
 are constant at each instance, and the timing report names them instead of
-timing them. A 64-bit-payload router from earlier RTL met the clock by +6 ps
-after placement (`make place SYNTH_DESIGN=cld_syn_router_narrow`). The west
+timing them. The west
 stream wrapper took 40 minutes of synthesis on one core, and its worst path
 runs from an access point's transmit input to the keep bits of its packet
-buffer. The interface rows other than the west
-stream wrapper and the configuration tree were synthesized on RTL before the
+buffer. The target interface and region wrapper rows other than the west
+stream wrapper were synthesized on RTL before the
 changes of the configuration tree and router stage 1.
+
+Each timing run prints the worst setup path of every OpenSTA path group and
+fails on negative slack in any of them. Besides the two clocks, the group
+`path delay` holds every path under a clock-crossing bound (one period of the
+receiving clock, see the implementation document, Clock crossings), and after
+placement the group `asynchronous` holds the recovery checks of the reset
+release. Recovery is not timed on a netlist without wires, because its reset
+nets are not buffered yet.
 
 Layout runs (`make pnr`) take each block whole or unit by unit at about
 40,000 cells or fewer. The router is laid out whole at reduced size
