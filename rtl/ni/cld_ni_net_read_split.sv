@@ -234,9 +234,9 @@ module cld_ni_net_read_split
   else $error("cld_ni_net_read_split: chunk is not a whole number of beats");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chunk_valid_o && !chunk_ready_i |=> clear_i || (chunk_valid_o && $stable(
+                   chunk_valid_o && !chunk_ready_i && !clear_i |=> chunk_valid_o && $stable(
       chunk_o
-  )))
+  ))
   else $error("cld_ni_net_read_split: chunk changed while stalled");
 `endif
 
