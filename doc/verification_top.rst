@@ -168,11 +168,13 @@ Tests
 -----
 
 Every test except ``registers`` first waits for STATUS.DRAINED, loads the
-escape-only tables, and clears DRAIN. The small build loads every entry. The
-default build loads only the entries on the escape routes between the tiles
-its test uses and the access points of their regions, because the 3,136
-entries of the full mesh take about 22,000 network cycles over APB. A tile
-whose route is not loaded gets DECERR, which the model predicts.
+escape-only tables, and clears DRAIN. ``cfg_reset_access`` does this only
+after its network resets, and ``tile_reset_drain`` clears DRAIN only after its
+tile reset. The small build loads every entry. The default build loads only
+the entries on the escape routes between the tiles its test uses and the
+access points of their regions, because the 3,136 entries of the full mesh
+take about 22,000 network cycles over APB. A tile whose route is not loaded
+gets DECERR, which the model predicts.
 
 .. list-table:: Small configuration (``dv/top_small``)
    :header-rows: 1
@@ -259,6 +261,16 @@ whose route is not loaded gets DECERR, which the model predicts.
        at (2,3) with a region that never stalls. R bytes are counted over
        8,000 tile cycles after 3,000 cycles of warm-up. The test fails below
        14.4 bytes per tile cycle (90% of 9.6 GB/s).
+   * - ``tile_reset_drain``
+     - The tables are loaded, but DRAIN stays set from the power-up reset.
+       Tile 9 has three INCR reads of 16 beats of 16 bytes into region 1
+       (IDs 4, 5 and 4) accepted and held, and tile 10 one more. Tile 9 is
+       then reset for five tile cycles. A read with ID 4 driven in the first
+       tile cycle after the reset must be accepted while DRAIN is still set.
+       Once DRAIN is cleared, it and two more reads with IDs 5 and 4 complete
+       with correct data, and so does the read of tile 10. The held reads
+       return nothing, and the regions see only the two chunks of each read
+       that completed.
 
 Configuration tests
 ~~~~~~~~~~~~~~~~~~~
@@ -340,6 +352,8 @@ Cover points
      - ``network_reset``
    * - Access in the first cycle after each reset
      - ``tile_reset``, ``network_reset``
+   * - Tile reset while split reads wait under DRAIN
+     - ``tile_reset_drain``
    * - DRAINED read while a region owes a response
      - ``drain``
    * - Table rewrite while drained, then traffic

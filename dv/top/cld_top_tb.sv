@@ -342,6 +342,10 @@ module cld_top_tb;
           need_tile(1, 1);
         end
         "cfg_nodes", "cfg_reports": ;
+        "tile_reset_drain": begin
+          need_tile(9, 1);
+          need_tile(10, 1);
+        end
         "cfg_drain", "cfg_reset_access": begin
           corners = corner_nodes();
           foreach (corners[i]) begin
@@ -1277,6 +1281,84 @@ module cld_top_tb;
       wait_all_idle();
     endtask
 
+    // Tile reset while split reads wait on the power-up DRAIN
+    task automatic test_tile_reset_drain();
+      cld_tile_master victim;
+      cld_tile_master neighbour;
+      cld_burst held[3];
+      cld_burst again[3];
+      cld_burst other;
+      int tile;
+      int requests_before;
+      int waited;
+      longint released;
+      tile = 9;
+      victim = masters[tile];
+      neighbour = masters[tile+1];
+      victim.set_delays(0, 0);
+      neighbour.set_delays(0, 0);
+
+      // Load the tables but keep DRAIN set, because a read is predicted at its AR handshake
+      drain();
+      load_tables();
+      requests_before = region_requests();
+
+      step($sformatf("tile %0d has three reads accepted and held by DRAIN", tile));
+      for (int i = 0; i < 3; i++) begin
+        held[i] = new(1'b0, (i == 1) ? 4'd5 : 4'd4, ap_address(1, 2 * i, tile, 0), 15, 4,
+                      BurstIncr);
+        victim.issue(held[i]);
+      end
+      other = new(1'b0, 4'd4, ap_address(1, 0, tile + 1, 0), 15, 4, BurstIncr);
+      neighbour.issue(other);
+      for (waited = 0; waited < 200; waited++) begin
+        if (held[0].accepted && held[1].accepted && held[2].accepted && other.accepted) break;
+        @(posedge clk_tile);
+      end
+      if (waited == 200) report_error("test", "reads not accepted under DRAIN");
+      repeat (40) @(posedge clk_tile);
+      if (region_requests() != requests_before)
+        report_error("test", "a read reached a region under DRAIN");
+
+      step($sformatf("reset tile %0d for five tile cycles", tile));
+      @(negedge clk_tile);
+      rst_tile_n[tile] = 1'b0;
+      repeat (5) @(posedge clk_tile);
+
+      // Queue a same-ID read so it is driven in the first cycle after the reset
+      again[0] = new(1'b0, 4'd4, ap_address(1, 1, tile, 1), 15, 4, BurstIncr);
+      victim.issue(again[0]);
+      @(negedge clk_tile);
+      rst_tile_n[tile] = 1'b1;
+      released = victim.cycle;
+      for (waited = 0; waited < 100 && !again[0].accepted; waited++) @(posedge clk_tile);
+      if (!again[0].accepted) begin
+        report_error("test", "port still closed 100 tile cycles after the reset");
+      end else begin
+        step($sformatf("read driven after the reset taken in tile cycle %0d after it",
+                       again[0].accept_cycle - released - 1));
+      end
+
+      step("clear DRAIN, then reads with the same IDs");
+      again[1] = new(1'b0, 4'd5, ap_address(1, 3, tile, 1), 15, 4, BurstIncr);
+      again[2] = new(1'b0, 4'd4, ap_address(1, 5, tile, 1), 15, 4, BurstIncr);
+      victim.issue(again[1]);
+      victim.issue(again[2]);
+      resume();
+      victim.wait_idle();
+      neighbour.wait_idle();
+      foreach (held[i]) begin
+        if (held[i].beats_got != 0)
+          report_error("test", $sformatf("%s returned beats", held[i].describe()));
+      end
+
+      // Expect two chunks for each read that completed and none for the dropped ones
+      repeat (500) @(posedge clk_noc);
+      if (region_requests() - requests_before != 8)
+        report_error("test", $sformatf(
+                     "regions saw %0d reads, expected 8", region_requests() - requests_before));
+    endtask
+
     // Network reset mid-write and mid-read while tile masters carry on
     task automatic test_network_reset();
       cld_burst long_write;
@@ -1492,8 +1574,8 @@ module cld_top_tb;
         finish_test();
       end
       // Leave the table load of cfg_reset_access until after its network
-      // resets, which clear the tables
-      if (test_name != "cfg_reset_access") bring_up();
+      // resets, which clear the tables, and keep DRAIN set for tile_reset_drain
+      if (test_name != "cfg_reset_access" && test_name != "tile_reset_drain") bring_up();
       set_tile_delays(gap_pct, stall_pct);
 
       case (test_name)
@@ -1505,6 +1587,7 @@ module cld_top_tb;
         "ordering": test_ordering();
         "drain": test_drain();
         "tile_reset": test_tile_reset();
+        "tile_reset_drain": test_tile_reset_drain();
         "network_reset": test_network_reset();
         "west_around": test_west_around();
         "bandwidth": test_bandwidth();
