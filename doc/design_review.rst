@@ -6,7 +6,7 @@ requirements and the plan. Each of them worked concrete cases through it and
 reported only faults that could be shown with a failing case. A second reading
 of the plan against the requirements found six more cases (S1 to S6). The
 plan was changed as stated below, and every finding has a test or run that
-covers it. Findings D1 to D9 came from later readings and tests of the built design.
+covers it. Findings D1 to D11 came from later readings and tests of the built design.
 Findings V1 to V4 came from a review of two proposed changes to the router,
 express ordering by lateness with port choice by free downstream slots, and
 fall-back at once only when every adaptive VC is held. The reviewer had the
@@ -279,6 +279,25 @@ requirements, the specification and the proposal, and no code.
      - None to the RTL. The switch allocation rule is stated per arbiter,
        and the link monitor's check counts only a sole express candidate.
      - ``mesh/small_express_priority``
+   * - D10
+     - A tile is reset while DRAIN holds split reads in its interface and
+       nothing is outstanding. The flush lasts one cycle, and the read
+       splitter's stall assertion still expects the waiting chunk in the
+       cycle after it, so a legal reset stops the simulation.
+     - medium
+     - The clear cycle is left out of the assertion's antecedent. Every
+       other stall assertion on a cleared valid was checked for a clear of
+       one cycle and needed no change.
+     - ``top/tile_reset_drain``
+   * - D11
+     - A Gray pointer bit that misses its crossing bound, or a reset release
+       that misses recovery after placement, leaves block timing passing,
+       because only the clock path groups were judged.
+     - medium
+     - Block timing judges every path group, the crossing bounds and recovery
+       checks included.
+     - ``make synth-block`` of the two-clock interfaces, ``make place
+       SYNTH_DESIGN=cld_router``
    * - V1
      - Express ordering ranks every flit at the front of an express VC by the
        lateness stamp, which only heads carry, so a body flit of a long

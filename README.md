@@ -187,6 +187,7 @@ netlists without wires:
 
 | Block | Clock | Cells | Area (um2) | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
+| `cld_router`, full size, current RTL with adaptive VC reuse | 480 MHz | 219,293 | 31,696 | +417 ps | `make synth-block SYNTH_DESIGN=cld_router` |
 | `cld_router`, full size, RTL before adaptive VC reuse | 480 MHz | 218,560 | 31,601 | +425 ps | `make synth-block SYNTH_DESIGN=cld_router` |
 | `cld_router`, full size, RTL before the stage-1 front register | 480 MHz | 218,158 | 31,684 | +301 ps | `make synth-block SYNTH_DESIGN=cld_router` |
 | `cld_router`, full size, RTL before the stage-1 restructure | 480 MHz | 225,846 | 33,027 | +361 ps | `make synth SYNTH_DESIGN=cld_router` |
