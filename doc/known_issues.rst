@@ -158,10 +158,19 @@ Targets not yet measured
   lateness compare off this path, for example by computing the urgency of
   the next front one cycle ahead, has not been tried.
 - ``make synth`` over every block takes more than two hours, so each block
-  has its own ``make synth-block`` target. The interface and region wrapper
-  rows of the README, other than the west stream wrapper, were synthesized
-  on RTL before the configuration tree, the router stage-1 restructure and
-  the shared one-hot index function.
+  has its own ``make synth-block`` target. The target interface and region
+  wrapper rows of the README, other than the west stream wrapper, were
+  synthesized on RTL before the configuration tree, the router stage-1
+  restructure and the shared one-hot index function, and have not been timed
+  again since every path group is judged. They have one clock and no
+  crossing bound, and recovery is not timed on a netlist, so the new groups
+  hold no path in them.
+- Recovery of the reset release is timed only after placement. Of the blocks
+  with two clocks, ``cld_ni_axi_init`` and ``cld_ni_stream`` have been timed
+  as synthesized netlists only, so their recovery checks have not been run.
+  The units of them that hold the crossing FIFOs (``cld_syn_ni_init_cross``,
+  ``cld_ni_stream_tile``) have not finished a layout run, so their crossing
+  bounds have not been timed with routed wires.
 - The express bound was measured on four testbench seeds and the open-loop
   sweeps on two. Every other 8x8 mesh measurement in ``make measure`` was run
   once, on seed 1 of the simulator, and no spread over seeds has been
