@@ -661,6 +661,17 @@ cells, 31,202 um2, ``make place SYNTH_DESIGN=cld_router``), on a path from
 the front valid flag of one input VC to the front register of another. The reduced router
 has not been laid out after the second pass.
 
+On the RTL with adaptive VC reuse the full-size router (219,293 cells,
+31,696 um2) meets the clock by +417 ps synthesized, on a path from the
+express schedule counter of the route unit (``now_q``) to the state of an
+input VC (``make synth-block SYNTH_DESIGN=cld_router``). After placement it
+misses by 25 ps with estimated wires (212,331 cells, 31,281 um2, total
+negative slack 668 ps), on a path from the same counter to the front register
+of an input VC. The recovery of its reset release meets by +1,049 ps, from
+``rst_ni`` to a buffer slot register of an input unit
+(``make place SYNTH_DESIGN=cld_router``). The placement figures of earlier
+RTL above were judged on the clock group alone.
+
 Interface unit layouts
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -148,7 +148,8 @@ Targets not yet measured
   corner after global routing (``make pnr PNR_UNIT=cld_syn_router_reduced``),
   and its detailed routing left 13,887 violations after the first pass and
   was unfinished. The full-size router misses by 25 ps after placement with
-  estimated wires (212,331 cells, ``make place SYNTH_DESIGN=cld_router``),
+  estimated wires (212,331 cells, ``make place SYNTH_DESIGN=cld_router``,
+  timed again with every path group judged, recovery +1,049 ps),
   where it met the clock by +24 ps before adaptive VC reuse. Both worst paths
   start at the express schedule counter of ``cld_route`` (``now_q``), run
   through the lateness compare of the express urgency and through VC

@@ -252,15 +252,12 @@ reduced router. On the RTL with adaptive VC reuse the reduced router misses
 the clock by 3.85 ps at the slow corner after global routing (5,613 um2,
 fmax 479.2 MHz, `make pnr PNR_UNIT=cld_syn_router_reduced`), and its detailed
 routing had 13,887 violations after the first pass and was unfinished. The
-full-size router on the same RTL misses by 25 ps after placement (212,331
-cells, 31,281 um2, `make place SYNTH_DESIGN=cld_router`). Both worst paths
+full-size router on the same RTL misses by 25 ps after placement with
+estimated wires (212,331 cells, 31,281 um2, total negative slack 668 ps), and
+the recovery of its reset release meets by +1,049 ps
+(`make place SYNTH_DESIGN=cld_router`). Both worst paths
 start at the express schedule counter of the route unit and run through the
-lateness compare and VC allocation to an input VC register. The full-size router was
-placed with `make place SYNTH_DESIGN=cld_router` before the front register
-(211,411 cells), and it missed the clock by 12 ps with estimated wires. With
-the front register and before adaptive VC reuse it met the clock by +24 ps
-after placement (211,803 cells, 31,202 um2), on a path from the front valid
-flag of a VC to a front register. Of the interface units only the port
+lateness compare and VC allocation to an input VC register. Of the interface units only the port
 multiplexer has finished a layout run. The reorder buffer read engine
 (+13.6 ps) and the target response injector (+2.6 ps) meet setup at the slow corner
 after global routing, and their detailed routing was stopped unfinished. The
