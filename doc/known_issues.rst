@@ -51,11 +51,13 @@ Missed targets
   grant (``mesh_default`` test ``openloop_adaptive_022``). Adaptive VC reuse
   and per-class escape routes were the two attempts at this figure. The
   analysis is in :doc:`verification_mesh` (Saturation analysis).
-- ``.ci/run`` takes 62 minutes (3,734 s) on two cores (``taskset -c 0,1``),
-  against the 30 minutes aimed at. The test stage takes 1,749 s of it, the
-  proofs and their harness simulations 803 s (the router ``frame`` task
-  442 s), the mutants 874 s (the ten router rows M42 to M51 rebuild the
-  router testbench each) and the Verilator lint of the two 8x8 builds 267 s.
+- ``.ci/run`` takes 31 minutes (1,853 s) on two cores (``taskset -c 0,1``),
+  against the 30 minutes aimed at, and took 62 minutes (3,734 s) on the
+  previous RTL, for a cause that was not measured. The test stage
+  takes 728 s of it, the proofs and their harness simulations 442 s (the
+  router ``frame`` task 246 s), the mutants 515 s (the ten router rows M42
+  to M51 rebuild the router testbench each) and the Verilator lint of the
+  two 8x8 builds 152 s.
   What remains is bound by processor time: the 3x3 mesh proof, the
   single-threaded lint of each 8x8 build, the builds of the top-level
   testbenches and the table loads through the register bus, which take most

@@ -328,19 +328,20 @@ short of what the requirements ask (`doc/formal.rst`,
 `doc/known_issues.rst`).
 
 `.ci/run` on two cores (`taskset -c 0,1`, with layout runs on other cores)
-took 3,734 s (62 minutes) against the 30 minutes aimed at
+took 1,853 s (31 minutes) against the 30 minutes aimed at
 (`env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone), and
 passed. Coverage was lines 3,019 of 3,052 (98.9%), branches 12,892 of
-13,220 (97.5%) and all 42 cover points.
+13,220 (97.5%) and all 43 cover points.
 
 | Stage | Time |
 | --- | --- |
-| lint | 267 s |
-| test (311 tests and 1 known failing) | 1,749 s |
-| coverage | 11 s |
-| elab | 30 s |
-| formal (router `frame` task 442 s of it) | 803 s |
-| mutants (43 killed, 1 proved equivalent, 2 waived) | 874 s |
+| lint | 152 s |
+| test (312 tests and 1 known failing) | 728 s |
+| coverage | 5 s |
+| elab | 11 s |
+| formal (router `frame` task 246 s of it) | 442 s |
+| mutants (43 killed, 1 proved equivalent, 2 waived) | 515 s |
 
-The run before adaptive VC reuse, the new router and mesh tests and the unit
-lemmas took 2,077 s on two otherwise idle cores.
+The same command on the previous RTL took 3,734 s, also beside layout runs.
+Every stage was about twice as long in that run, and the cause of the
+difference was not measured.
