@@ -458,7 +458,36 @@ are of the current RTL. Their crossing bounds (group ``path delay``) end
 worst at the read side of a crossing FIFO, where storage is read into logic
 of the receiving clock. The pointer synchronizers meet their bound by
 +1,516 ps in both blocks. Recovery is not timed on these netlists, because
-their reset nets are not buffered yet. The rows of the configuration tree come from ``make synth-block``, the
+their reset nets are not buffered yet.
+
+.. list-table:: Two-clock blocks placed with estimated wires (``make place SYNTH_DESIGN=name``)
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Clock groups
+     - Crossing bounds
+     - Recovery
+   * - ``cld_ni_axi_init``
+     - 150,750
+     - 26,851
+     - +244 ps network, +198 ps tile
+     - +942 ps
+     - +1,020 ps
+   * - ``cld_ni_stream``
+     - 127,788
+     - 23,399
+     - +306 ps network, +525 ps tile
+     - +1,097 ps
+     - +969 ps
+
+After placement the worst network path of ``cld_ni_axi_init`` runs from a
+pending flag of the reorder buffer to its write response age, and the worst
+tile path from the tile record's ID register to its burst counts. In
+``cld_ni_stream`` the worst network path runs from the tile side's hold
+queue pointer to a transmit packet buffer. The worst recovery path of both
+starts at the network reset input. The rows of the configuration tree come from ``make synth-block``, the
 per-block step of ``make synth``, with ``make tops`` run on its own. The worst
 path of the center stream wrapper runs from an access point's transmit input
 to the fill pointer of its packet buffers. The worst path of the west

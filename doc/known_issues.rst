@@ -168,12 +168,12 @@ Targets not yet measured
   again since every path group is judged. They have one clock and no
   crossing bound, and recovery is not timed on a netlist, so the new groups
   hold no path in them.
-- Recovery of the reset release is timed only after placement. Of the blocks
-  with two clocks, ``cld_ni_axi_init`` and ``cld_ni_stream`` have been timed
-  as synthesized netlists only, so their recovery checks have not been run.
-  The units of them that hold the crossing FIFOs (``cld_syn_ni_init_cross``,
-  ``cld_ni_stream_tile``) have not finished a layout run, so their crossing
-  bounds have not been timed with routed wires.
+- The crossing bounds and the recovery of the reset release of the two
+  blocks with two clocks have been timed after placement with estimated
+  wires only (``make place SYNTH_DESIGN=cld_ni_axi_init`` and
+  ``SYNTH_DESIGN=cld_ni_stream``). The units that hold their crossing FIFOs
+  (``cld_syn_ni_init_cross``, ``cld_ni_stream_tile``) have not finished a
+  layout run, so no crossing bound has been timed with routed wires.
 - The express bound was measured on four testbench seeds and the open-loop
   sweeps on two. Every other 8x8 mesh measurement in ``make measure`` was run
   once, on seed 1 of the simulator, and no spread over seeds has been

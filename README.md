@@ -230,6 +230,15 @@ placement the group `asynchronous` holds the recovery checks of the reset
 release. Recovery is not timed on a netlist without wires, because its reset
 nets are not buffered yet.
 
+Placed with estimated wires at the slow corner, each path group judged
+(`make place SYNTH_DESIGN=name`):
+
+| Block | Cells | Area (um2) | Clock groups | Crossing bounds | Recovery |
+| --- | --- | --- | --- | --- | --- |
+| `cld_router`, full size, current RTL | 212,331 | 31,281 | -25 ps (missed, see below) | none | +1,049 ps |
+| `cld_ni_axi_init` with reorder buffer | 150,750 | 26,851 | +244 ps network, +198 ps tile | +942 ps | +1,020 ps |
+| `cld_ni_stream` with its receive buffer | 127,788 | 23,399 | +306 ps network, +525 ps tile | +1,097 ps | +969 ps |
+
 Layout runs (`make pnr`) take each block whole or unit by unit at about
 40,000 cells or fewer. The router is laid out whole at reduced size
 (`cld_syn_router_reduced`: 10-bit payload and four table entries, with every
@@ -253,9 +262,8 @@ the clock by 3.85 ps at the slow corner after global routing (5,613 um2,
 fmax 479.2 MHz, `make pnr PNR_UNIT=cld_syn_router_reduced`), and its detailed
 routing had 13,887 violations after the first pass and was unfinished. The
 full-size router on the same RTL misses by 25 ps after placement with
-estimated wires (212,331 cells, 31,281 um2, total negative slack 668 ps), and
-the recovery of its reset release meets by +1,049 ps
-(`make place SYNTH_DESIGN=cld_router`). Both worst paths
+estimated wires (total negative slack 668 ps,
+`make place SYNTH_DESIGN=cld_router`). Both worst paths
 start at the express schedule counter of the route unit and run through the
 lateness compare and VC allocation to an input VC register. Of the interface units only the port
 multiplexer has finished a layout run. The reorder buffer read engine
