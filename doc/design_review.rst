@@ -296,8 +296,8 @@ requirements, the specification and the proposal, and no code.
      - medium
      - Block timing judges every path group, the crossing bounds and recovery
        checks included.
-     - ``make synth-block`` of the two-clock interfaces, ``make place
-       SYNTH_DESIGN=cld_router``
+     - ``make synth-block`` and ``make place`` of ``cld_ni_axi_init`` and
+       ``cld_ni_stream``, ``make place SYNTH_DESIGN=cld_router``
    * - V1
      - Express ordering ranks every flit at the front of an express VC by the
        lateness stamp, which only heads carry, so a body flit of a long
