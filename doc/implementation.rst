@@ -457,8 +457,15 @@ wrapper, which is of the current RTL. The initiator and stream interface rows
 are of the current RTL. Their crossing bounds (group ``path delay``) end
 worst at the read side of a crossing FIFO, where storage is read into logic
 of the receiving clock. The pointer synchronizers meet their bound by
-+1,516 ps in both blocks. Recovery is not timed on these netlists, because
-their reset nets are not buffered yet.
++1,516 ps in both blocks. The rows of the configuration tree come from ``make synth-block``, the
+per-block step of ``make synth``, with ``make tops`` run on its own. The worst
+path of the center stream wrapper runs from an access point's transmit input
+to the fill pointer of its packet buffers. The worst path of the west
+wrapper runs from its region response port to its region request port. Its
+synthesis took 20 minutes on a loaded machine. The west stream wrapper, with
+six endpoints and 24 ``fakeram7_64x256``, took 40 minutes on one core, and
+its worst path runs from an access point's transmit input to the keep bits
+of its packet buffer.
 
 .. list-table:: Two-clock blocks placed with estimated wires (``make place SYNTH_DESIGN=name``)
    :header-rows: 1
@@ -487,15 +494,7 @@ pending flag of the reorder buffer to its write response age, and the worst
 tile path from the tile record's ID register to its burst counts. In
 ``cld_ni_stream`` the worst network path runs from the tile side's hold
 queue pointer to a transmit packet buffer. The worst recovery path of both
-starts at the network reset input. The rows of the configuration tree come from ``make synth-block``, the
-per-block step of ``make synth``, with ``make tops`` run on its own. The worst
-path of the center stream wrapper runs from an access point's transmit input
-to the fill pointer of its packet buffers. The worst path of the west
-wrapper runs from its region response port to its region request port. Its
-synthesis took 20 minutes on a loaded machine. The west stream wrapper, with
-six endpoints and 24 ``fakeram7_64x256``, took 40 minutes on one core, and
-its worst path runs from an access point's transmit input to the keep bits
-of its packet buffer.
+starts at the network reset input.
 
 Before the configuration tree, the configuration block took the status of
 every node on its own pins and did not finish a layout run. The first run
