@@ -6,7 +6,9 @@ built twice. The small build uses ``CldSmallCfg`` (a 4x4 mesh with one 2x2
 region in the middle, 12 tiles, 8 access points and 2 region AXI ports) and
 carries the random and reset runs. The default build uses ``CldDefaultCfg``
 (8x8, both regions) for the smoke tests, the route around the west region and
-the interface-bandwidth measurement. The testbench folders are ``dv/top_small``
+the interface-bandwidth measurement. The register test runs in both builds,
+because the number of regions sets which access-point table offsets are
+decoded. The testbench folders are ``dv/top_small``
 and ``dv/top``. They share the source in ``dv/top`` and ``dv/common`` and differ
 only in the ``CLD_SMALL`` define of their ``tb.f``.
 
@@ -185,7 +187,11 @@ gets DECERR, which the model predicts.
      - ID and CONFIG, reset values of the global and node registers and of
        the access-point tables, PSLVERR and zero data for undecoded spaces,
        offsets and region nodes, refusal of table writes unless drained, and
-       refusal of an access-point entry at or above the region's count.
+       refusal of an access-point entry at or above the region's count. At a
+       tile's node, every AP_TABLE entry of a region that the build does not
+       have, up to region 3 (offsets 0x820 to 0x87F here), answers PSLVERR
+       and reads 0. A write to one such entry of each of these regions while
+       drained, and its read-back, answer PSLVERR too.
    * - ``smoke``
      - One 128-byte write and read-back per tile.
    * - ``bursts``
@@ -244,6 +250,9 @@ gets DECERR, which the model predicts.
 
    * - Test
      - What it checks
+   * - ``registers``
+     - As in the small build. The regions that the build does not have are
+       regions 2 and 3 (offsets 0x840 to 0x87F).
    * - ``smoke``
      - Every tile writes 128 bytes to each region and reads them back, all
        tiles at once. Each tile uses the access point that the reset
