@@ -299,3 +299,31 @@ files that a fault changes at ``-O0`` for every row.
        entries and be low above them, and the route of a local head and
        the lookahead through each neighbour copy, in both classes, to follow
        the entry, or to be unroutable past the table.
+
+Access-point region bound, row M52
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Row M52 changes the region bound of the access-point table decode in
+``cld_ni_net_regs`` (line 103) from ``<`` to ``<=``. With the fault the
+initiator registers also answer the table of region R, where R is the number
+of regions. That table reads 0 and refuses every write with PSLVERR, so only a
+read can tell it from an offset that no unit answers, which completes with
+PSLVERR. The ``registers`` test now reads every AP_TABLE entry of the regions
+past the last, up to region 3, and expects PSLVERR and 0.
+
+.. list-table:: Row M52
+   :header-rows: 1
+
+   * - Test
+     - Seen failure with the fault
+   * - ``top_small/registers`` (table row)
+     - ``read 100820: PSLVERR 0, expected 1``, region 1 of the 4x4 build
+   * - ``top/registers``
+     - ``read 100840: PSLVERR 0, expected 1``, region 2 of the 8x8 build
+
+The table names the 4x4 test because its rebuild is the cheaper one. After a
+``make test`` build, ``MUTANT_ONLY=M52 JOBS=2 MUTANT_PARALLEL=1 taskset -c 0,1
+dv/mutants/run.sh`` killed the row in 59 s and 106 s of processor time, spent
+rebuilding the three small-configuration libraries and the bench. The 8x8
+result came from the same fault applied to a copy of the sources with
+``dv/mutants/apply.py``.
