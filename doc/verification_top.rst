@@ -384,11 +384,12 @@ Cover points
 Results
 -------
 
-The small build was run with seed 1 and random initial state, as ``make
-test`` runs it, on the present configuration path, in which ``cld_cfg``
-reaches every node through one request register. It simulates about 1,000 network cycles per second. The
-default build was run the same way, with the router and initiator interface
-taken from the default-configuration libraries.
+The figures below come from one run of the four top-level testbenches on the
+current design with seed 1 and random initial state, as ``make test`` runs
+them (``dv/run_suite.sh top top_small top_stream top_stream_small``). The
+default build takes the router and initiator interface from the
+default-configuration libraries. It simulated about 500 network cycles per
+second (``smoke``, 13,550 cycles in 27 s).
 
 .. list-table:: Small build, seed 1
    :header-rows: 1
@@ -396,45 +397,49 @@ taken from the default-configuration libraries.
    * - Test
      - Result
    * - ``registers``
-     - passes in 324 network cycles
+     - passes in 777 network cycles
    * - ``smoke``
-     - passes in 1,276 network cycles
+     - passes in 1,684 network cycles
    * - ``bursts``
-     - passes in 7,350 network cycles (442 bursts)
+     - passes in 7,790 network cycles
    * - ``reverse_order``
-     - passes in 2,879 network cycles
+     - passes in 3,301 network cycles
    * - ``errors``
-     - passes in 1,989 network cycles
+     - passes in 2,474 network cycles
    * - ``ap_spread``
-     - passes in 2,202 network cycles
+     - passes in 2,717 network cycles
    * - ``ordering``
-     - passes in 8,194 network cycles
+     - passes in 8,629 network cycles
    * - ``drain``
-     - passes in 7,529 network cycles
+     - passes in 7,938 network cycles
    * - ``tile_reset``
-     - passes in 4,965 network cycles
+     - passes in 5,063 network cycles
    * - ``network_reset``
-     - passes in 4,170 network cycles
+     - passes in 5,157 network cycles
    * - ``random_seed1``, ``random_seed2``, ``backpressure``
-     - pass in 3,928, 3,034 and 3,259 network cycles
+     - pass in 3,800, 3,576 and 3,125 network cycles
    * - ``cfg_nodes``, ``cfg_drain``, ``cfg_reports``, ``cfg_reset_access``
-     - pass in 2,326, 4,804, 1,978 and 2,956 network cycles
+     - pass in 3,296, 5,221, 2,752 and 2,584 network cycles
 
 .. list-table:: Default build, seed 1
    :header-rows: 1
 
    * - Test
      - Result
+   * - ``registers``
+     - passes in 1,053 network cycles
    * - ``smoke``
-     - passes in 6,640 network cycles
+     - passes in 13,550 network cycles
    * - ``west_around``
-     - passes in 855 network cycles
+     - passes in 1,215 network cycles
    * - ``ap_spread``
-     - passes in 4,265 network cycles
+     - passes in 5,599 network cycles
    * - ``bandwidth``
-     - passes in 9,328 network cycles
+     - passes in 9,476 network cycles
+   * - ``tile_reset_drain``
+     - passes in 1,520 network cycles
    * - ``cfg_nodes``, ``cfg_drain``, ``cfg_reports``, ``cfg_reset_access``
-     - pass in 2,578, 6,931, 1,602 and 8,786 network cycles
+     - pass in 5,092, 10,547, 2,963 and 9,166 network cycles
 
 .. list-table:: Configuration tests of the stream builds, seed 1
    :header-rows: 1
@@ -445,19 +450,19 @@ taken from the default-configuration libraries.
      - ``cfg_reports``
      - ``cfg_reset_access``
    * - ``dv/top_stream_small``
-     - 2,450
-     - 3,315
-     - 1,401
-     - 2,463
+     - 3,496
+     - 3,923
+     - 1,999
+     - 3,449
    * - ``dv/top_stream``
-     - 2,800
-     - 4,073
-     - 622
-     - 1,229
+     - 5,580
+     - 5,903
+     - 1,220
+     - 2,239
 
 The figures are network cycles to PASS. ``cfg_drain`` set DRAIN with up to
-169 flits in the mesh in ``dv/top``, 64 in ``dv/top_small``, 114 in
-``dv/top_stream`` and 65 in ``dv/top_stream_small``. In the stream builds the
+174 flits in the mesh in ``dv/top``, 66 in ``dv/top_small``, 114 in
+``dv/top_stream`` and 73 in ``dv/top_stream_small``. In the stream builds the
 frames of the last two or three rounds had already left the mesh when DRAIN
 was set, so those rounds check only that DRAINED follows.
 
