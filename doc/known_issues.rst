@@ -51,13 +51,16 @@ Missed targets
   grant (``mesh_default`` test ``openloop_adaptive_022``). Adaptive VC reuse
   and per-class escape routes were the two attempts at this figure. The
   analysis is in :doc:`verification_mesh` (Saturation analysis).
-- ``.ci/run`` takes 31 minutes (1,853 s) on two cores (``taskset -c 0,1``),
-  against the 30 minutes aimed at, and took 62 minutes (3,734 s) on the
-  previous RTL, for a cause that was not measured. The test stage
-  takes 728 s of it, the proofs and their harness simulations 442 s (the
-  router ``frame`` task 246 s), the mutants 515 s (the ten router rows M42
-  to M51 rebuild the router testbench each) and the Verilator lint of the
-  two 8x8 builds 152 s.
+- ``.ci/run`` takes 35 minutes (2,101 s) on two cores (``taskset -c 0,1``),
+  against the 30 minutes aimed at. The previous design took 1,853 s beside
+  layout runs. Row M52 and the 8x8 register test add about a minute, and the
+  cause of the rest of the difference, as of the 3,734 s of an older design,
+  was not measured.
+  The test stage takes 786 s of it, the proofs and their harness simulations
+  521 s (the router ``frame`` task 272 s), the mutants 596 s (the ten router
+  rows M42 to M51 rebuild the router testbench each, and M52 the 4x4
+  top-level testbench in 54 s) and the Verilator lint of the two 8x8 builds
+  180 s.
   What remains is bound by processor time: the 3x3 mesh proof, the
   single-threaded lint of each 8x8 build, the builds of the top-level
   testbenches and the table loads through the register bus, which take most
@@ -322,6 +325,15 @@ Weaknesses
   FIFO's Gray pointers have no asynchronous reset. The handshake clears them
   before either side opens, because a reset-time clear would move a pointer
   under the other side's open synchronizer.
+- A mutant row whose testbench compiles a C++ file from ``dv/`` (every
+  top-level testbench) breaks with a missing file when ``BUILD`` lies outside
+  the source tree. The copied build's dependency files name that file by its
+  path relative to the original build folder, which leads nowhere from the
+  copy. With the default ``BUILD`` inside the tree, as ``.ci/run`` uses it,
+  the path lands on the copy's own sources.
+- The register test reads the access-point table offsets of the regions past
+  the last up to region 3 (offset 0x87F). No test reads a node offset from
+  0x880 to 0xFFF, which no unit decodes.
 - The reorder-buffer case ``rob_list_same_cycle`` reaches an append and a
   pop of a one-entry list in the same cycle only through a fixed wait after
   the answer, so a change in the read engine's latency would make it miss

@@ -335,21 +335,20 @@ names to zero, which shrinks its model by about a third. These depths are
 short of what the requirements ask (`doc/formal.rst`,
 `doc/known_issues.rst`).
 
-`.ci/run` on two cores (`taskset -c 0,1`, with layout runs on other cores)
-took 1,853 s (31 minutes) against the 30 minutes aimed at
-(`env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone), and
-passed. Coverage was lines 3,019 of 3,052 (98.9%), branches 12,892 of
-13,220 (97.5%) and all 43 cover points.
+`.ci/run` on two cores (`taskset -c 0,1`) took 2,101 s (35 minutes) against
+the 30 minutes aimed at (`env HOME= CI=true taskset -c 0,1 bash .ci/run` in a
+fresh clone), and passed. Coverage was lines 3,019 of 3,052 (98.9%),
+branches 12,892 of 13,220 (97.5%) and all 43 cover points.
 
 | Stage | Time |
 | --- | --- |
-| lint | 152 s |
-| test (312 tests and 1 known failing) | 728 s |
-| coverage | 5 s |
-| elab | 11 s |
-| formal (router `frame` task 246 s of it) | 442 s |
-| mutants (43 killed, 1 proved equivalent, 2 waived) | 515 s |
+| lint | 180 s |
+| test (313 tests and 1 known failing) | 786 s |
+| coverage | 6 s |
+| elab | 12 s |
+| formal (router `frame` task 272 s of it) | 521 s |
+| mutants (44 killed, 1 proved equivalent, 2 waived) | 596 s |
 
-The same command on the previous RTL took 3,734 s, also beside layout runs.
-Every stage was about twice as long in that run, and the cause of the
+The previous design took 1,853 s beside layout runs. Mutant row M52 and the
+8x8 register test add about a minute, and the cause of the rest of the
 difference was not measured.
