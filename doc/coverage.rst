@@ -308,7 +308,7 @@ Row M52 changes the region bound of the access-point table decode in
 initiator registers also answer the table of region R, where R is the number
 of regions. That table reads 0 and refuses every write with PSLVERR, so only a
 read can tell it from an offset that no unit answers, which completes with
-PSLVERR. The ``registers`` test now reads every AP_TABLE entry of the regions
+PSLVERR. The ``registers`` test reads every AP_TABLE entry of the regions
 past the last, up to region 3, and expects PSLVERR and 0.
 
 .. list-table:: Row M52

@@ -397,7 +397,7 @@ second (``smoke``, 13,550 cycles in 27 s).
    * - Test
      - Result
    * - ``registers``
-     - passes in 777 network cycles
+     - passes in 757 network cycles
    * - ``smoke``
      - passes in 1,684 network cycles
    * - ``bursts``
@@ -427,7 +427,7 @@ second (``smoke``, 13,550 cycles in 27 s).
    * - Test
      - Result
    * - ``registers``
-     - passes in 1,053 network cycles
+     - passes in 1,025 network cycles
    * - ``smoke``
      - passes in 13,550 network cycles
    * - ``west_around``

@@ -586,14 +586,12 @@ module cld_top_tb;
       reg_write(node_reg(node, OffsetApTable + 4), 32'(1 % region_aps[0]));
 
       step("access-point tables past the last region answer PSLVERR and read 0");
+      // The network is still drained from the steps above, so the writes reach the node
       for (int r = NumRegions; r < MaxRegions; r++) begin
         for (int e = 0; e < 8; e++) begin
           reg_read(node_reg(node, OffsetApTable + 12'(32 * r + 4 * e)), data, 1'b1);
           if (data != 0) report_error("apb", $sformatf("AP_TABLE[%0d][%0d] read %08h", r, e, data));
         end
-      end
-      drain();
-      for (int r = NumRegions; r < MaxRegions; r++) begin
         reg_write(node_reg(node, OffsetApTable + 12'(32 * r)), 32'h1, 1'b1);
         reg_read(node_reg(node, OffsetApTable + 12'(32 * r)), data, 1'b1);
         if (data != 0) report_error("apb", $sformatf("AP_TABLE[%0d][0] read %08h after write", r, data));

@@ -24,10 +24,10 @@ configuration and reset files, and all ten drawn lines fell in the router
 units.
 
 Row M52 was not drawn. It is the access-point region bound of
-`cld_ni_net_regs` (`<` to `<=` on the number of regions), a fault that
-passed every test until the register test read the access-point table of a
-region past the last. `draw.py` never offers its line, because a
-continuation line holds no assignment.
+`cld_ni_net_regs` (`<` to `<=` on the number of regions), which the register
+test kills by reading the access-point table of a region past the last.
+`draw.py` never offers its line, because a continuation line holds no
+assignment.
 
 `make mutants` runs every row whose file or folder is listed in
 `enabled.txt`. A row is killed when its test fails, including by the
